@@ -1,11 +1,11 @@
 module cph_sync #(
-  parameter int unsigned Width = 1,
-  parameter int unsigned Stages = 2
+    parameter int unsigned Width  = 1,
+    parameter int unsigned Stages = 2
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic [Width-1:0] d_i,
-  output logic [Width-1:0] q_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
 );
 
   logic [Stages-1:0][Width-1:0] chain_q;

@@ -3,7 +3,7 @@ package cph_pkg;
   // frame and channel geometry
   localparam int unsigned NumSlots = 9;
   localparam int unsigned MaxEngines = 4;
-  localparam int unsigned NumChannels = MaxEngines * NumSlots;
+  localparam int unsigned MaxChannels = MaxEngines * NumSlots;
   localparam int unsigned NumBands = 3;
   localparam int unsigned CyclesPerSample = 9;
 
@@ -61,7 +61,7 @@ package cph_pkg;
       Coh20: mask = 20'h00001;
       default: mask = 20'h00000;
     endcase
-    return (index < SecPeriod) ? mask[index] : 1'b0;
+    return (32'(index) < SecPeriod) ? mask[index] : 1'b0;
   endfunction
 
   function automatic logic coh_legal(logic [2:0] code);
@@ -455,7 +455,7 @@ package cph_pkg;
   localparam logic [15:0] RegAgcHist = 16'h0300;
 
   localparam logic [15:0] RegChanBase = 16'h1000;
-  localparam int unsigned ChanStride = 16'h0040;
+  localparam int unsigned ChanStride = 32'h0000_0040;
   localparam logic [5:0] ChState = 6'h00;
   localparam logic [5:0] ChEpoch = 6'h04;
   localparam logic [5:0] ChAppliedEpoch = 6'h08;
