@@ -1,0 +1,590 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+NUM_ENGINES = 4
+NUM_SLOTS = 9
+NUM_CHANNELS = NUM_ENGINES * NUM_SLOTS
+CYCLES_PER_SAMPLE = 9
+PPS_LATENCY = 4
+MASK64 = (1 << 64) - 1
+MASK32 = (1 << 32) - 1
+
+# unit timing rules
+CMD_SETTLE = 3  # a command in cycle C decides the TIC flag of strobes from C + 3 on
+FIRST_RECORD_LATENCY = 18  # bus valid cycle of the TIC to the first offer of the mark record
+MARK_FIFO_DEPTH = 4
+SET_DRAIN_CYCLES = 500
+
+REC_MEAS = 2
+REC_MARK = 4
+
+SNAP_FIELDS = [
+    ("chip", 20),
+    ("code_frac", 32),
+    ("epoch", 32),
+    ("carr_cycles", 32),
+    ("carr_phase", 32),
+    ("carr_fcw", 32),
+    ("code_fcw", 32),
+    ("slewing", 1),
+    ("loop_mode", 1),
+]
+SNAP_WR_BITS = 1 + 4 + sum(w for _, w in SNAP_FIELDS)
+STATUS_FIELDS = [
+    ("cn0", 16),
+    ("phase_lock", 1),
+    ("code_lock", 1),
+    ("bit_sync", 1),
+    ("sec_sync", 1),
+    ("fll_on", 1),
+    ("bit_phase", 5),
+    ("rsvd", 6),
+]
+
+
+def pack(fields):
+    value = 0
+    for v, width in fields:
+        value = (value << width) | (v & ((1 << width) - 1))
+    return value
+
+
+def pack_cfg(period=0, start=0, pps_offset=0, pps_frac=0, pps_width=0, pps_tics=0):
+    return pack([(period, 32), (start, 64), (pps_offset, 32), (pps_frac, 16), (pps_width, 32), (pps_tics, 16)])
+
+
+def random_snap(rng):
+    return {name: rng.getrandbits(width) for name, width in SNAP_FIELDS}
+
+
+def random_status(rng):
+    return {name: rng.getrandbits(width) for name, width in STATUS_FIELDS}
+
+
+def status_word(st):
+    return pack([(st[name], width) for name, width in STATUS_FIELDS])
+
+
+def header(rtype, chan, flags, word):
+    return rtype | (chan << 4) | (flags << 10) | (word << 32)
+
+
+def pps_edge(offset, frac):
+    e = 9 * ((offset << 16) | frac)
+    cycles = (e + 0x8000) >> 16
+    residual = e - (cycles << 16)
+    assert -0x8000 <= residual < 0x8000
+    return cycles, residual
+
+
+class Scenario:
+    """Inputs of one run: strobes, TIC commands, snapshot sources, consumers."""
+
+    def __init__(self, seed, cycles):
+        self.rng = random.Random(seed)
+        self.cycles = cycles
+        self.strobes = []
+        self.cmds = {}
+        self.latency = [3] * NUM_ENGINES
+        self.enabled = lambda sample: set(range(NUM_CHANNELS))
+        self.ready = lambda k: 1
+        self.mark_ready = lambda k: 1
+        self.marks = {}
+        self.status_change = {}
+
+    def regular_strobes(self, first, spacing=(9,), end=None):
+        k = first
+        end = self.cycles - 4 if end is None else end
+        while k < end:
+            self.strobes.append(k)
+            k += self.rng.choice(spacing)
+
+
+class Trace:
+    def __init__(self):
+        self.tic_flags = {}
+        self.sets = []
+        self.offers = []
+        self.pps = []
+        self.events = []
+        self.skips = []
+        self.mark_records = []
+        self.snaps = {}
+        self.status_at = []
+        self.counters = {}
+
+
+async def reset(dut):
+    dut.rst_ni.value = 0
+    dut.bus_i.value = 0
+    dut.tic_cmd_i.value = 0
+    dut.tic_enable_i.value = 0
+    dut.tic_cfg_i.value = 0
+    dut.snap_i.value = 0
+    dut.loop_status_i.value = 0
+    dut.mark_valid_i.value = 0
+    dut.mark_i.value = 0
+    dut.tic_ready_i.value = 0
+    dut.mark_ready_i.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+
+
+def decode_stream(value):
+    data = value & ((1 << 512) - 1)
+    beats = [(data >> (64 * i)) & MASK64 for i in range(8)]
+    return {
+        "beats": beats,
+        "count": (value >> 512) & 0xFF,
+        "last": (value >> 520) & 1,
+        "first": (value >> 521) & 1,
+    }
+
+
+async def run(dut, sc):
+    """Play a scenario; the bus and the snapshot ports behave as cph_fe and the engines would."""
+    trace = Trace()
+    strobe_set = set(sc.strobes)
+    rx = 0
+    bus = 0
+    pending_snaps = {}
+    status = [random_status(sc.rng) for _ in range(NUM_CHANNELS)]
+    current_set = None
+    sample_index = 0
+    dut.rst_ni.value = 1
+    for k in range(sc.cycles):
+        if k > 0:
+            await FallingEdge(dut.clk_i)
+
+        # outputs of this cycle
+        ready = sc.ready(k)
+        valid = int(dut.tic_valid_o.value)
+        trace.pps.append(int(dut.pps_o.value))
+        if int(dut.tic_event_o.value):
+            trace.events.append(k)
+        if int(dut.tic_skip_o.value):
+            trace.skips.append(k)
+        if valid:
+            rec = decode_stream(int(dut.tic_rec_o.value))
+            trace.offers.append(k)
+            if ready:
+                if rec["first"]:
+                    current_set = {"records": [], "take_cycles": []}
+                current_set["records"].append(rec)
+                current_set["take_cycles"].append(k)
+                if rec["last"]:
+                    trace.sets.append(current_set)
+                    current_set = None
+        if int(dut.mark_valid_o.value) and sc.mark_ready(k):
+            trace.mark_records.append((k, decode_stream(int(dut.mark_rec_o.value))))
+
+        # inputs of this cycle
+        if k in sc.status_change:
+            status = [random_status(sc.rng) for _ in range(NUM_CHANNELS)]
+        trace.status_at.append(status)
+        dut.loop_status_i.value = sum(status_word(status[c]) << (32 * c) for c in range(NUM_CHANNELS))
+        dut.tic_ready_i.value = ready
+        dut.mark_ready_i.value = sc.mark_ready(k)
+        if k in sc.cmds:
+            enable, cfg = sc.cmds[k]
+            dut.tic_cmd_i.value = 1
+            dut.tic_enable_i.value = enable
+            dut.tic_cfg_i.value = pack_cfg(**cfg)
+        else:
+            dut.tic_cmd_i.value = 0
+            dut.tic_enable_i.value = 0
+        if k in sc.marks:
+            dut.mark_valid_i.value = 1
+            dut.mark_i.value = (sc.marks[k][0] << 8) | sc.marks[k][1]
+        else:
+            dut.mark_valid_i.value = 0
+        snaps = pending_snaps.pop(k, {})
+        word = 0
+        for e, (slot, snap) in snaps.items():
+            fields = [(1, 1), (slot, 4)] + [(snap[n], w) for n, w in SNAP_FIELDS]
+            word |= pack(fields) << (SNAP_WR_BITS * e)
+        dut.snap_i.value = word
+        if k - 1 in strobe_set:
+            dut.bus_i.value = bus | (1 << 89)
+        else:
+            dut.bus_i.value = bus
+
+        # fe samples tic_next_o in the strobe cycle
+        if k in strobe_set:
+            await Timer(1, unit="ns")
+            tic = int(dut.tic_next_o.value)
+            trace.tic_flags[k] = (rx, tic)
+            bus = (tic << 88) | (rx << 24) | sc.rng.getrandbits(24)
+            if tic:
+                v = k + 1
+                for ch in sorted(sc.enabled(sample_index)):
+                    e, s = divmod(ch, NUM_SLOTS)
+                    snap = random_snap(sc.rng)
+                    trace.snaps[(v, ch)] = snap
+                    at = v + s + sc.latency[e]
+                    assert e not in pending_snaps.setdefault(at, {})
+                    pending_snaps[at][e] = (s, snap)
+            rx += 1
+            sample_index += 1
+
+    trace.counters = {
+        "tic_count": int(dut.tic_count_o.value),
+        "tic_skipped": int(dut.tic_skipped_o.value),
+        "mark_count": int(dut.mark_count_o.value),
+        "mark_lost": int(dut.mark_lost_o.value),
+    }
+    return trace
+
+
+# reference model
+
+
+def expected_tics(sc):
+    """TIC strobes with their index and PPS placement, from the schedule rules."""
+    armed = False
+    next_tic = 0
+    hold_until = 0
+    index = 0
+    pps_phase = 0
+    cfg = {}
+    tics = []
+    strobe_set = set(sc.strobes)
+    rx = 0
+    for k in range(sc.cycles):
+        if k in sc.cmds:
+            enable, new_cfg = sc.cmds[k]
+            armed = bool(enable)
+            if enable:
+                cfg = dict(new_cfg)
+                next_tic = cfg.get("start", 0)
+                index = 0
+                pps_phase = 0
+                hold_until = k + CMD_SETTLE
+        if k not in strobe_set:
+            continue
+        if armed and k >= hold_until and rx >= next_tic:
+            tics_pps = cfg.get("pps_tics", 0)
+            place = tics_pps != 0 and pps_phase == 0
+            if tics_pps:
+                pps_phase = (pps_phase + 1) % tics_pps
+            tics.append({"strobe": k, "rx": rx, "index": index, "pps": place, "cfg": dict(cfg)})
+            index += 1
+            if cfg.get("period", 0) == 0:
+                armed = False
+            else:
+                next_tic = rx + cfg["period"]
+        rx += 1
+    return tics
+
+
+def expected_pps(sc, tics):
+    """pps_o level per cycle; a later PPS TIC cancels an edge still counting down."""
+    rises = []
+    for t in tics:
+        if not t["pps"]:
+            continue
+        cycles, _ = pps_edge(t["cfg"].get("pps_offset", 0), t["cfg"].get("pps_frac", 0))
+        rises = [r for r in rises if r[0] <= t["strobe"] + 3]
+        rises.append((t["strobe"] + PPS_LATENCY + cycles, max(1, t["cfg"].get("pps_width", 0))))
+    level = [0] * sc.cycles
+    for rise, width in rises:
+        for k in range(rise, min(rise + width, sc.cycles)):
+            level[k] = 1
+    return level, [r for r, _ in rises]
+
+
+def expected_set(t, enabled, snaps, status_for, skipped_before):
+    v = t["strobe"] + 1
+    mask = sum(1 << ch for ch in enabled)
+    count = 1 + len(enabled)
+    residual = 0
+    if t["pps"]:
+        _, residual = pps_edge(t["cfg"].get("pps_offset", 0), t["cfg"].get("pps_frac", 0))
+    flags = 1 | (int(t["pps"]) << 1)
+    mark = [
+        header(REC_MARK, 0, flags, t["index"]),
+        t["rx"],
+        (int(t["pps"]) << 40) | (count << 32) | (residual & MASK32),
+        mask,
+        skipped_before,
+        0,
+        0,
+        0,
+    ]
+    records = [mark]
+    for position, ch in enumerate(sorted(enabled)):
+        snap = snaps[(v, ch)]
+        st = status_for(position)[ch]
+        flags = (
+            snap["slewing"]
+            | (snap["loop_mode"] << 1)
+            | (st["phase_lock"] << 2)
+            | (st["code_lock"] << 3)
+            | ((st["bit_sync"] | st["sec_sync"]) << 4)
+        )
+        records.append(
+            [
+                header(REC_MEAS, ch, flags, snap["epoch"]),
+                t["rx"],
+                (snap["chip"] << 32) | snap["code_frac"],
+                (snap["carr_cycles"] << 32) | snap["carr_phase"],
+                (snap["code_fcw"] << 32) | snap["carr_fcw"],
+                status_word(st),
+                t["index"],
+                0,
+            ]
+        )
+    return records, count
+
+
+def check_run(dut, sc, trace, check_pps=True):
+    errors = []
+    tics = expected_tics(sc)
+
+    # tic flags seen by the front end
+    want = {t["strobe"] for t in tics}
+    got = {k for k, (_, tic) in trace.tic_flags.items() if tic}
+    if want != got:
+        errors.append(f"TIC strobes differ: missing {sorted(want - got)[:8]}, extra {sorted(got - want)[:8]}")
+
+    # events, skips and sets
+    if trace.events != [t["strobe"] + 2 for t in tics]:
+        errors.append(f"tic_event_o cycles {trace.events[:8]}, expected {[t['strobe'] + 2 for t in tics][:8]}")
+    busy_until = -1
+    skipped = 0
+    sets = iter(trace.sets)
+    sample_of = {k: i for i, k in enumerate(sc.strobes)}
+    expected_skips = []
+    for t in tics:
+        v = t["strobe"] + 1
+        if v <= busy_until:
+            skipped += 1
+            expected_skips.append(v + 1)
+            continue
+        observed = next(sets, None)
+        if observed is None:
+            # a set started near the end of the run is still going out and keeps later TICs skipped
+            if t["strobe"] < sc.cycles - SET_DRAIN_CYCLES:
+                errors.append(f"no record set for the TIC at strobe {t['strobe']}")
+            busy_until = sc.cycles
+            continue
+        enabled = sc.enabled(sample_of[t["strobe"]])
+        # a measurement record reads the loop status in the cycle the record before it is taken
+        takes = observed["take_cycles"]
+
+        def status_for(position, takes=takes):
+            return trace.status_at[takes[min(position, len(takes) - 1)]]
+
+        records, count = expected_set(t, enabled, trace.snaps, status_for, skipped)
+        got_records = [r["beats"] for r in observed["records"]]
+        if got_records != records:
+            for i, (g, w) in enumerate(zip(got_records, records)):
+                if g != w:
+                    errors.append(f"TIC {t['index']} record {i}: got {[hex(x) for x in g]}, want {[hex(x) for x in w]}")
+                    break
+            if len(got_records) != len(records):
+                errors.append(f"TIC {t['index']}: {len(got_records)} records, expected {len(records)}")
+        if any(r["count"] != count for r in observed["records"]):
+            errors.append(f"TIC {t['index']}: count field wrong")
+        if observed["records"][0]["first"] != 1 or any(r["first"] for r in observed["records"][1:]):
+            errors.append(f"TIC {t['index']}: first flags wrong")
+        first_offer = min(k for k in trace.offers if k >= v)
+        if first_offer != v + FIRST_RECORD_LATENCY:
+            errors.append(f"TIC {t['index']}: first record offered in cycle {first_offer}, expected {v + FIRST_RECORD_LATENCY}")
+        busy_until = observed["take_cycles"][-1]
+        observed["tic"] = t
+    if next(sets, None) is not None:
+        errors.append("more record sets than expected")
+    if trace.skips != expected_skips:
+        errors.append(f"tic_skip_o cycles {trace.skips[:8]}, expected {expected_skips[:8]}")
+    if trace.counters["tic_count"] != len(tics) or trace.counters["tic_skipped"] != skipped:
+        errors.append(f"counters {trace.counters}, expected {len(tics)} TICs and {skipped} skipped")
+
+    # pps
+    if check_pps:
+        level, _ = expected_pps(sc, tics)
+        bad = [k for k in range(sc.cycles) if level[k] != trace.pps[k]]
+        if bad:
+            errors.append(f"pps_o differs in cycles {bad[:10]}")
+
+    for line in errors[:20]:
+        dut._log.error(line)
+    assert not errors, f"{len(errors)} mismatches"
+    return tics
+
+
+# tests
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def tic_schedule(dut):
+    sc = Scenario(201, 9000)
+    sc.regular_strobes(20, spacing=(9, 9, 10, 13))
+    strobes = sc.strobes
+    # start in the future, stop, re-arm with start in the past, single shot, commands in and near strobe cycles
+    sc.cmds[5] = (1, {"period": 8, "start": 30})
+    sc.cmds[strobes[200]] = (0, {})
+    sc.cmds[strobes[230] - 1] = (1, {"period": 10, "start": 0})
+    sc.cmds[strobes[420]] = (1, {"period": 9, "start": 0})
+    sc.cmds[strobes[520] - 2] = (1, {"period": 0, "start": 560})
+    sc.cmds[strobes[600] - 3] = (1, {"period": 0, "start": 0})
+    sc.cmds[strobes[640] + 1] = (1, {"period": 12, "start": 650})
+    await reset(dut)
+    trace = await run(dut, sc)
+    tics = check_run(dut, sc, trace)
+    assert len(tics) > 60
+    starts = [t["rx"] for t in tics if t["index"] == 0]
+    assert 30 in starts and 560 in starts and 650 in starts
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def skip_when_busy(dut):
+    sc = Scenario(202, 9000)
+    sc.regular_strobes(10)
+    sc.cmds[3] = (1, {"period": 2, "start": 4, "pps_tics": 3, "pps_offset": 1, "pps_frac": 0x4000, "pps_width": 2})
+    sc.ready = lambda k: int(k % 8 == 0)
+    await reset(dut)
+    trace = await run(dut, sc)
+    tics = check_run(dut, sc, trace)
+    assert trace.counters["tic_skipped"] > 100
+    assert sum(1 for t in tics if t["pps"]) > 100
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def capture_mask_missing_slots(dut):
+    sc = Scenario(203, 12000)
+    sc.regular_strobes(10, spacing=(9, 10))
+    sc.latency = [0, 8, 3, 5]
+    masks = []
+    rng = random.Random(2031)
+    for _ in range(2000):
+        kind = rng.randrange(5)
+        if kind == 0:
+            masks.append(set())
+        elif kind == 1:
+            masks.append({c for c in range(NUM_CHANNELS) if c // NUM_SLOTS != 1})
+        elif kind == 2:
+            masks.append({8, 9, 35})
+        else:
+            masks.append({c for c in range(NUM_CHANNELS) if rng.random() < 0.6})
+    sc.enabled = lambda sample: masks[sample]
+    # every sample a TIC, so the next sample's snapshots arrive while a set is captured
+    sc.cmds[3] = (1, {"period": 1, "start": 0})
+    sc.status_change = {k: True for k in range(0, sc.cycles, 97)}
+    sc.ready = lambda k: int((k * 7) % 5 != 0)
+    await reset(dut)
+    trace = await run(dut, sc)
+    check_run(dut, sc, trace)
+    assert len(trace.sets) > 100
+    assert any(len(s["records"]) == 1 for s in trace.sets)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def pps_placement(dut):
+    sc = Scenario(204, 16000)
+    sc.regular_strobes(10)
+    offsets = [
+        (0, 0x0000, 0),
+        (0, 0x8000, 1),
+        (0, 0x7FFF, 0),
+        (1, 0x0001, 5),
+        (3, 0xFFFF, 2),
+        (7, 0x1C72, 0),
+        (12, 0xE38E, 3),
+        (20, 0x5555, 1),
+    ]
+    k = 5
+    for offset, frac, width in offsets:
+        sc.cmds[k] = (1, {"period": 30, "start": 0, "pps_tics": 2, "pps_offset": offset, "pps_frac": frac, "pps_width": width})
+        k += 1900
+    await reset(dut)
+    trace = await run(dut, sc)
+    tics = check_run(dut, sc, trace)
+    residuals = {pps_edge(o, f)[1] for o, f, _ in offsets}
+    assert len(residuals) >= 5
+    placed = [t for t in tics if t["pps"]]
+    assert len(placed) >= 2 * len(offsets)
+    # the rising edges, counted from each PPS TIC's strobe
+    _, rises = expected_pps(sc, tics)
+    for t in placed:
+        cycles, _ = pps_edge(t["cfg"]["pps_offset"], t["cfg"]["pps_frac"])
+        rise = t["strobe"] + PPS_LATENCY + cycles
+        assert trace.pps[rise] == 1 and trace.pps[rise - 1] == 0, f"no rise in cycle {rise}"
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def streaming_500_cycles(dut):
+    sc = Scenario(205, 3000)
+    sc.regular_strobes(10)
+    sc.cmds[3] = (1, {"period": 60, "start": 2})
+    # the ring writer takes one record per eight cycles
+    sc.ready = lambda k: int(k % 8 == 0)
+    await reset(dut)
+    trace = await run(dut, sc)
+    tics = check_run(dut, sc, trace)
+    worst = 0
+    for s in trace.sets:
+        assert len(s["records"]) == 1 + NUM_CHANNELS
+        worst = max(worst, s["take_cycles"][-1] - s["tic"]["strobe"])
+        # a record is on offer in every cycle of the set, so every ready cycle takes one
+        first, last = s["take_cycles"][0], s["take_cycles"][-1]
+        waiting = [k for k in range(first, last + 1) if sc.ready(k) and k not in s["take_cycles"]]
+        assert not waiting, f"ready cycles without a record: {waiting[:5]}"
+    dut._log.info(f"last TIC record taken {worst} cycles after the TIC strobe at one record per 8 cycles")
+    assert len(tics) >= 3 and worst < 500 - 8
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def streaming_back_to_back(dut):
+    sc = Scenario(206, 1500)
+    sc.regular_strobes(10)
+    sc.cmds[3] = (1, {"period": 40, "start": 0})
+    await reset(dut)
+    trace = await run(dut, sc)
+    check_run(dut, sc, trace)
+    for s in trace.sets:
+        cycles = s["take_cycles"]
+        assert cycles == list(range(cycles[0], cycles[0] + 1 + NUM_CHANNELS))
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def input_marks(dut):
+    sc = Scenario(207, 1200)
+    sc.regular_strobes(10)
+    rng = random.Random(2071)
+    mark_cycles = sorted(rng.sample(range(20, 1100), 60))
+    sc.marks = {k: (rng.getrandbits(64), rng.getrandbits(8)) for k in mark_cycles}
+    # stall the consumer for a while so the FIFO fills and marks are lost
+    sc.mark_ready = lambda k: int(not (200 <= k < 700) and k % 3 == 0)
+    await reset(dut)
+    trace = await run(dut, sc)
+
+    # model: every mark gets the next index, one that finds the FIFO full is lost
+    fifo = []
+    lost = 0
+    taken = []
+    for k in range(sc.cycles):
+        full = len(fifo) >= MARK_FIFO_DEPTH
+        if fifo and sc.mark_ready(k):
+            taken.append(fifo.pop(0))
+        if k in sc.marks:
+            index = mark_cycles.index(k)
+            if full:
+                lost += 1
+            else:
+                fifo.append((index, sc.marks[k], lost))
+    assert lost > 5
+    expected = [
+        [header(REC_MARK, 0, 0, index), mark[0], mark[1], lost_before, 0, 0, 0, 0]
+        for index, mark, lost_before in taken
+    ]
+    got = [rec["beats"] for _, rec in trace.mark_records]
+    assert got == expected, f"mark records differ, first got {got[:2]}, want {expected[:2]}"
+    assert all(rec["first"] and rec["last"] and rec["count"] == 1 for _, rec in trace.mark_records)
+    assert trace.counters["mark_count"] == len(mark_cycles)
+    assert trace.counters["mark_lost"] == lost
