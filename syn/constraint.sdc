@@ -1,0 +1,29 @@
+current_design cph_top
+
+set clk_name core_clock
+set clk_port_name clk_i
+set clk_period 2777
+
+create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
+
+# port budgets
+# The neighbouring logic gets 30 percent of the period on each side. The
+# minimum delays leave a hold margin of 2 percent of the period against a
+# neighbour clocked from the same tree.
+set io_max [expr {$clk_period * 0.30}]
+set io_min [expr {$clk_period * 0.02}]
+
+set inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock $clk_name $inputs
+set_input_delay -min $io_min -clock $clk_name $inputs
+set_output_delay -max $io_max -clock $clk_name [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock $clk_name [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 4 [all_outputs]
+
+# asynchronous inputs
+# rst_ni only reaches cph_rst_sync and time_mark_i only reaches cph_sync, so
+# neither has a timed path into the core. The synchronizers resolve them.
+set_false_path -from [get_ports rst_ni]
+set_false_path -from [get_ports time_mark_i]
