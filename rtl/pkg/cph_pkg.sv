@@ -130,14 +130,14 @@ package cph_pkg;
 
   // engine to code generator, one request per cycle in slot order
   typedef struct packed {
-    logic valid;
+    logic  valid;
     slot_t slot;
-    logic init;
-    logic step;
-    logic early_next;
-    logic late_prev;
-    logic sec_load;
-    sec_t sec_phase;
+    logic  init;
+    logic  step;
+    logic  early_next;
+    logic  late_prev;
+    logic  sec_load;
+    sec_t  sec_phase;
   } code_req_t;
 
   localparam int unsigned CodeLatency = 2;
@@ -220,7 +220,7 @@ package cph_pkg;
   } snap_t;
 
   typedef struct packed {
-    logic valid;
+    logic  valid;
     slot_t slot;
     snap_t snap;
   } snap_wr_t;
@@ -263,15 +263,16 @@ package cph_pkg;
     sec_t sec_phase;
   } loop_post_t;
 
+  // packed in the order of the LOOP_STATUS register, cn0 in the low bits
   typedef struct packed {
-    logic [15:0] cn0;
-    logic phase_lock;
-    logic code_lock;
-    logic bit_sync;
-    logic sec_sync;
-    logic fll_on;
-    logic [4:0] bit_phase;
     logic [5:0] rsvd;
+    logic [4:0] bit_phase;
+    logic fll_on;
+    logic sec_sync;
+    logic bit_sync;
+    logic code_lock;
+    logic phase_lock;
+    logic [15:0] cn0;
   } loop_status_t;
 
   // records
@@ -319,7 +320,7 @@ package cph_pkg;
   } tic_cfg_t;
 
   typedef struct packed {
-    rx_time_t rx_time;
+    rx_time_t   rx_time;
     logic [7:0] cycle;
   } mark_t;
 

@@ -1,0 +1,410 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from corr_model import (CHAN_CMD, LOOP_POST, MBOX_ENTRY_WIDTH, NUM_SLOTS, OP_CLOSE,
+                        OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN, OP_STEER, SIG_CA, SIG_L2C, SIG_L5,
+                        SNAP_WR, STATUS, CorrModel, Event, Update, unpack_entry)
+
+NUM_ENGINES = 2
+CHANS = NUM_ENGINES * NUM_SLOTS
+FIRST_STROBE = 20
+
+
+def make_cfg(rng, sig, band, rec_en=1):
+    cfg = dict(sig=sig, band=band, rec_en=rec_en,
+               half_spacing=rng.randint(0x0CCCCCCD, 0x80000000),
+               nh_data=0, nh_pilot=0, code0=0, code1=0, code2=0)
+    if sig == SIG_CA:
+        cfg.update(code0=0x3FF, code1=rng.randint(1, 0x3FF), code_len=rng.choice([31, 63, 1023]),
+                   short_len=0)
+    elif sig == SIG_L5:
+        short_len = rng.randint(40, 49)
+        cfg.update(code0=0x1FFF, code1=rng.randint(1, 0x1FFF), code2=rng.randint(1, 0x1FFF),
+                   code_len=rng.randint(short_len + 5, 2 * short_len), short_len=short_len,
+                   nh_data=rng.getrandbits(20), nh_pilot=rng.getrandbits(20))
+    else:
+        cfg.update(code0=rng.randint(1, (1 << 27) - 1), code1=rng.randint(1, (1 << 27) - 1),
+                   short_len=rng.randint(150, 400), code_len=rng.randint(100, 300))
+    return cfg
+
+
+def open_event(rng, cycle, chan, sig=None, band=None, rec_en=1, code_len=None):
+    sig = rng.choice([SIG_CA, SIG_L2C, SIG_L5]) if sig is None else sig
+    band = rng.randint(0, 2) if band is None else band
+    cfg = make_cfg(rng, sig, band, rec_en)
+    if code_len is not None:
+        cfg["code_len"] = code_len
+    update = Update(carr_fcw=rng.getrandbits(32),
+                    code_fcw=rng.randint(int(0.55 * 2**32), int(0.97 * 2**32)))
+    return Event(cycle, "cmd", chan, OP_OPEN, cfg, update)
+
+
+def steer_event(rng, cycle, chan, slew_chips=0, slew_frac=0, coh=None, sec=None):
+    update = Update(carr_fcw=rng.getrandbits(32),
+                    code_fcw=rng.randint(int(0.55 * 2**32), int(0.97 * 2**32)),
+                    slew_chips=slew_chips, slew_frac=slew_frac)
+    if coh is not None:
+        update.coh_valid, update.coh = 1, coh
+    if sec is not None:
+        update.sec_valid, update.sec_phase = 1, sec
+    return Event(cycle, "cmd", chan, OP_STEER, update=update)
+
+
+class Scenario:
+    def __init__(self, seed, samples, tic_period=0, manual=()):
+        self.rng = random.Random(seed)
+        self.strobes = []
+        cycle = FIRST_STROBE
+        for _ in range(samples):
+            self.strobes.append(cycle)
+            cycle += 9 if self.rng.random() < 0.9 else self.rng.randint(10, 12)
+        self.samples = [(self.rng.getrandbits(8), self.rng.getrandbits(8), self.rng.getrandbits(8))
+                        for _ in range(samples)]
+        self.tics = [tic_period and n % tic_period == tic_period // 2 for n in range(samples)]
+        self.events = []
+        self.manual = set(manual)
+        self.last_cycle = cycle + 20
+
+    def model(self):
+        model = CorrModel(NUM_ENGINES, self.manual)
+        model.run(self.strobes, self.samples, self.tics, self.events, self.last_cycle)
+        return model
+
+    def visit_cycle(self, n, chan):
+        return self.strobes[n] + 1 + chan % NUM_SLOTS
+
+
+async def reset(dut):
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    for name in ("strobe_i", "l1_i", "l2_i", "l5_i", "tic_i", "cmd_valid_i", "cmd_i", "post_i",
+                 "status_sel_i", "rec_sel_i", "rec_take_i", "loop_sel_i", "loop_take_i"):
+        getattr(dut, name).value = 0
+    dut.rst_ni.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+
+
+async def run_dut(dut, scenario):
+    """Plays the scenario cycle by cycle and collects mailbox entries, snapshots and events."""
+    strobe_at = {cycle: n for n, cycle in enumerate(scenario.strobes)}
+    events = {}
+    for event in scenario.events:
+        events.setdefault(event.cycle, []).append(event)
+    seen = dict(rec={c: [] for c in range(CHANS)}, loop={c: [] for c in range(CHANS)},
+                snaps=[], takes=[], loop_events=0, lost_pulses=0)
+    rec_next = None
+    loop_next = None
+    snap_width = SNAP_WR.width
+    for cycle in range(scenario.last_cycle + 1):
+        n = strobe_at.get(cycle)
+        dut.strobe_i.value = int(n is not None)
+        if n is not None:
+            dut.l1_i.value, dut.l2_i.value, dut.l5_i.value = scenario.samples[n]
+            dut.tic_i.value = int(bool(scenario.tics[n]))
+        now = events.get(cycle, [])
+        cmds = [e for e in now if e.kind == "cmd"]
+        posts = [e for e in now if e.kind == "post"]
+        takes = [e for e in now if e.kind == "take"]
+        assert len(cmds) <= 1 and len(posts) <= 1 and len(takes) <= 1
+        dut.cmd_valid_i.value = int(bool(cmds))
+        if cmds:
+            e = cmds[0]
+            dut.cmd_i.value = CHAN_CMD.pack(dict(op=e.op, chan=e.chan, cfg=e.cfg or {},
+                                                 update=e.update.fields() if e.update else {}))
+        if posts:
+            e = posts[0]
+            u = e.update
+            dut.post_i.value = LOOP_POST.pack(dict(valid=1, chan=e.chan, gen=e.gen,
+                                                   carr_fcw=u.carr_fcw, code_fcw=u.code_fcw,
+                                                   coh_valid=u.coh_valid, coh=u.coh,
+                                                   sec_valid=u.sec_valid, sec_phase=u.sec_phase))
+        else:
+            dut.post_i.value = 0
+        rec_take = takes[0].chan if takes else rec_next
+        dut.rec_take_i.value = int(rec_take is not None)
+        dut.rec_sel_i.value = rec_take if rec_take is not None else 0
+        dut.loop_take_i.value = int(loop_next is not None)
+        dut.loop_sel_i.value = loop_next if loop_next is not None else 0
+
+        await ReadOnly()
+        if rec_take is not None:
+            entry = unpack_entry(int(dut.rec_entry_o.value))
+            if takes:
+                seen["takes"].append((cycle, rec_take, entry))
+            else:
+                seen["rec"][rec_take].append(entry)
+        if loop_next is not None:
+            seen["loop"][loop_next].append(unpack_entry(int(dut.loop_entry_o.value)))
+        snaps = int(dut.snap_o.value)
+        for engine in range(NUM_ENGINES):
+            snap = SNAP_WR.unpack(snaps >> (engine * snap_width))
+            if snap["valid"]:
+                seen["snaps"].append((cycle, engine * NUM_SLOTS + snap["slot"], snap["snap"]))
+        seen["loop_events"] += bin(int(dut.loop_dump_valid_o.value)).count("1")
+        seen["lost_pulses"] += int(dut.dump_lost_o.value)
+
+        pending = int(dut.rec_pending_o.value)
+        rec_next = None
+        for chan in range(CHANS):
+            if (pending >> chan) & 1 and chan != rec_take and chan not in scenario.manual:
+                rec_next = chan
+                break
+        if cycle + 1 in events and any(e.kind == "take" for e in events[cycle + 1]):
+            rec_next = None
+        pending = int(dut.loop_pending_o.value)
+        taken = loop_next
+        loop_next = None
+        for chan in range(CHANS):
+            if (pending >> chan) & 1 and chan != taken:
+                loop_next = chan
+                break
+        await RisingEdge(dut.clk_i)
+    dut.strobe_i.value = 0
+    dut.cmd_valid_i.value = 0
+    dut.post_i.value = 0
+    dut.rec_take_i.value = 0
+    dut.loop_take_i.value = 0
+    return seen
+
+
+def dump_fields(entry):
+    hdr, sums = entry
+    hdr = dict(hdr)
+    flags = dict(hdr.pop("flags"))
+    flags.pop("rsvd")
+    return hdr, flags, sums
+
+
+def expect_dump(log, chan, got, want):
+    hdr, flags, sums = dump_fields(got)
+    want_hdr = dict(want["hdr"])
+    want_flags = dict(want_hdr.pop("flags"))
+    for key, value in want_hdr.items():
+        assert hdr[key] == value, f"chan {chan} epoch {want_hdr['epoch']}: {key} {hdr[key]:#x} != {value:#x}"
+    assert flags == want_flags, f"chan {chan} epoch {want_hdr['epoch']}: flags {flags} != {want_flags}"
+    assert sums == want["sums"], f"chan {chan} epoch {want_hdr['epoch']}: sums {sums} != {want['sums']}"
+
+
+async def check(dut, scenario, model, seen):
+    total = 0
+    for chan in range(CHANS):
+        want = [d for d in model.dumps[chan]
+                if model.chans[chan].cfg.get("rec_en") and chan not in scenario.manual]
+        got = seen["rec"][chan]
+        assert len(got) == len(want), f"chan {chan}: {len(got)} dumps, model {len(want)}"
+        for got_entry, want_entry in zip(got, want):
+            expect_dump(dut._log, chan, got_entry, want_entry)
+        total += len(got)
+        want_loop = [d for d in model.dumps[chan] if d["loop_flag"]]
+        assert len(seen["loop"][chan]) == len(want_loop), f"chan {chan}: loop entries"
+        for got_entry, want_entry in zip(seen["loop"][chan], want_loop):
+            expect_dump(dut._log, chan, got_entry, want_entry)
+    assert seen["loop_events"] == sum(d["loop_flag"] for c in model.dumps for d in model.dumps[c])
+
+    want_snaps = sorted((cycle + 7, chan, snap) for cycle, chan, snap in model.snaps)
+    got_snaps = sorted(seen["snaps"], key=lambda s: (s[0], s[1]))
+    assert len(got_snaps) == len(want_snaps), f"{len(got_snaps)} snapshots, model {len(want_snaps)}"
+    for got, want in zip(got_snaps, sorted(want_snaps, key=lambda s: (s[0], s[1]))):
+        assert got == want, f"snapshot {got} != {want}"
+
+    want_takes = sorted(model.takes, key=lambda t: t[0])
+    assert len(seen["takes"]) == len(want_takes)
+    for (cycle, chan, entry), (want_cycle, want_chan, want_entry) in zip(seen["takes"], want_takes):
+        assert (cycle, chan) == (want_cycle, want_chan)
+        if want_entry is not None:
+            expect_dump(dut._log, chan, entry, want_entry)
+    assert seen["lost_pulses"] == sum(ch.lost for ch in model.chans)
+
+    # status window and per-channel vectors
+    for chan in range(CHANS):
+        dut.status_sel_i.value = chan
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        status = STATUS.unpack(int(dut.status_o.value))
+        assert status == model.status(chan), f"chan {chan} status {status} != {model.status(chan)}"
+        assert (int(dut.open_o.value) >> chan) & 1 == int(model.chans[chan].enable)
+        assert (int(dut.pending_o.value) >> chan) & 1 == int(model.chans[chan].pending is not None)
+        assert (int(dut.loop_mode_o.value) >> chan) & 1 == int(model.chans[chan].loop_mode)
+        assert (int(dut.gen_o.value) >> (8 * chan)) & 0xFF == model.chans[chan].gen
+        await RisingEdge(dut.clk_i)
+    dut._log.info("%d dumps, %d snapshots, %d takes checked", total, len(want_snaps),
+                  len(want_takes))
+    return total
+
+
+async def play(dut, scenario):
+    model = scenario.model()
+    await reset(dut)
+    seen = await run_dut(dut, scenario)
+    await check(dut, scenario, model, seen)
+    return model
+
+
+@cocotb.test()
+async def test_mixed_signals(dut):
+    """Every signal on every band, steers with slews, coherent length and secondary changes."""
+    sc = Scenario(seed=11, samples=3600, tic_period=151)
+    rng = sc.rng
+    cycle = 5
+    for chan in range(CHANS):
+        sc.events.append(open_event(rng, cycle, chan, sig=[SIG_CA, SIG_L2C, SIG_L5][chan % 3]))
+        cycle += rng.randint(1, 40)
+    steer_cycles = sorted(rng.sample(range(2000, sc.last_cycle - 3000), 40))
+    used = set(e.cycle for e in sc.events)
+    for cycle in steer_cycles:
+        if cycle in used:
+            continue
+        used.add(cycle)
+        chan = rng.randrange(CHANS)
+        choice = rng.random()
+        if choice < 0.3:
+            ev = steer_event(rng, cycle, chan, rng.randint(1, 6), rng.choice([0xFFFFFFFF, 0xFFFFFF00, 0x80000000]))
+        elif choice < 0.6:
+            ev = steer_event(rng, cycle, chan, -rng.randint(1, 6), rng.choice([0xFFFFFFFE, 0xC0000000, 1]))
+        elif choice < 0.8:
+            ev = steer_event(rng, cycle, chan, coh=rng.randint(0, 5), sec=rng.randint(0, 19))
+        else:
+            ev = steer_event(rng, cycle, chan)
+        sc.events.append(ev)
+    model = await play(dut, sc)
+    assert sum(len(d) for d in model.dumps.values()) > 150
+    assert any(d["hdr"]["flags"]["slew"] for c in model.dumps for d in model.dumps[c])
+    assert any(d["hdr"]["flags"]["applied"] for c in model.dumps for d in model.dumps[c])
+
+
+@cocotb.test()
+async def test_steer_at_epoch_edge(dut):
+    """A steer in the last cycle before the epoch visit makes it, one cycle later waits."""
+    sc = Scenario(seed=23, samples=1500)
+    rng = sc.rng
+    for chan in range(CHANS):
+        sc.events.append(open_event(rng, 2 + 2 * chan, chan, sig=SIG_CA if chan % 2 else SIG_L5,
+                                    code_len=63 if chan % 2 else None))
+    probe = sc.model()
+    targets = {}
+    for chan in range(CHANS):
+        dumps = [d for d in probe.dumps[chan] if d["cycle"] > 3000]
+        targets[chan] = dumps[1]
+        offset = -1 if chan % 3 else 0
+        sc.events.append(steer_event(rng, dumps[1]["cycle"] + offset, chan, slew_chips=2,
+                                     slew_frac=0xFFFFFFFF))
+    sc.events.sort(key=lambda e: e.cycle)
+    cycles = [e.cycle for e in sc.events]
+    assert len(cycles) == len(set(cycles)), "two commands in one cycle"
+    model = await play(dut, sc)
+    for chan in range(CHANS):
+        applied = [d for d in model.dumps[chan] if d["hdr"]["flags"]["applied"]]
+        made_it = applied[0]["cycle"] == targets[chan]["cycle"]
+        assert made_it == bool(chan % 3), f"chan {chan}: model applied at the wrong epoch"
+
+
+@cocotb.test()
+async def test_reopen_while_running(dut):
+    """OPEN with another signal and band, CLOSE and re-open, some inside a dump visit."""
+    sc = Scenario(seed=37, samples=2600, tic_period=97)
+    rng = sc.rng
+    for chan in range(CHANS):
+        sc.events.append(open_event(rng, 3 + 3 * chan, chan, sig=SIG_CA if chan % 2 else SIG_L5))
+    probe = sc.model()
+    used = set(e.cycle for e in sc.events)
+    for chan in range(CHANS):
+        dumps = [d for d in probe.dumps[chan] if d["cycle"] > 2000]
+        cycle = dumps[0]["cycle"] + [0, 3, 6, 7, 8, -1][chan % 6]
+        while cycle in used:
+            cycle += 1
+        used.add(cycle)
+        if chan % 4 == 3:
+            sc.events.append(Event(cycle, "cmd", chan, OP_CLOSE))
+            later = cycle + rng.randint(500, 3000)
+            while later in used:
+                later += 1
+            used.add(later)
+            sc.events.append(open_event(rng, later, chan))
+        else:
+            sc.events.append(open_event(rng, cycle, chan, sig=(chan + 1) % 3, band=(chan + 2) % 3))
+    sc.events.sort(key=lambda e: e.cycle)
+    await play(dut, sc)
+
+
+@cocotb.test()
+async def test_loop_posts(dut):
+    """Loop posts accepted, stale, behind a host post, dropped by LOOPS off and same-cycle commands."""
+    sc = Scenario(seed=41, samples=2400)
+    rng = sc.rng
+    for chan in range(CHANS):
+        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA if chan % 2 else SIG_L5,
+                                    rec_en=chan % 3 != 0))
+    for chan in range(CHANS):
+        sc.events.append(Event(200 + chan, "cmd", chan, OP_LOOPS_ON))
+    cycle = 400
+    kinds = ["ok", "stale", "host", "off", "same", "ok"]
+    for step in range(60):
+        chan = rng.randrange(CHANS)
+        kind = kinds[step % len(kinds)]
+        update = Update(carr_fcw=rng.getrandbits(32),
+                        code_fcw=rng.randint(int(0.55 * 2**32), int(0.97 * 2**32)))
+        if rng.random() < 0.3:
+            update.coh_valid, update.coh = 1, rng.randint(0, 2)
+        if rng.random() < 0.3:
+            update.sec_valid, update.sec_phase = 1, rng.randint(0, 19)
+        post = Event(cycle, "post", chan, update=update)
+        if kind == "stale":
+            post.gen = 0x5A
+        elif kind == "host":
+            sc.events.append(Event(cycle - 20, "cmd", chan, OP_LOOPS_OFF))
+            sc.events.append(steer_event(rng, cycle - 10, chan))
+            sc.events.append(Event(cycle - 5, "cmd", chan, OP_LOOPS_ON))
+        elif kind == "off":
+            sc.events.append(Event(cycle + 3, "cmd", chan, OP_LOOPS_OFF))
+            sc.events.append(Event(cycle + 30, "cmd", chan, OP_LOOPS_ON))
+        elif kind == "same":
+            sc.events.append(Event(cycle, "cmd", chan, OP_LOOPS_ON))
+        sc.events.append(post)
+        cycle += rng.randint(250, 600)
+    sc.events.sort(key=lambda e: e.cycle)
+    model = await play(dut, sc)
+    assert any(d["hdr"]["flags"]["loop"] for c in model.dumps for d in model.dumps[c])
+
+
+@cocotb.test()
+async def test_take_racing_dump(dut):
+    """A take in the dump cycle gets the old entry, a record left pending is lost and counted."""
+    manual = {0, 4, 10, 13}
+    sc = Scenario(seed=53, samples=2000, manual=manual)
+    rng = sc.rng
+    for chan in range(CHANS):
+        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
+    probe = sc.model()
+    for chan in sorted(manual):
+        dumps = probe.dumps[chan]
+        # race the second dump, take the fourth normally, leave the sixth to be overwritten
+        sc.events.append(Event(dumps[1]["cycle"] + 6, "take", chan))
+        sc.events.append(Event(dumps[3]["cycle"] + 6, "take", chan))
+        sc.events.append(Event(dumps[3]["cycle"] + 20, "take", chan))
+        sc.events.append(Event(dumps[7]["cycle"] + 20, "take", chan))
+    sc.events.sort(key=lambda e: e.cycle)
+    model = await play(dut, sc)
+    for chan in manual:
+        assert model.chans[chan].lost > 0
+        assert any(d["hdr"]["flags"]["lost"] for d in model.dumps[chan])
+
+
+@cocotb.test()
+async def test_spacing_boundaries(dut):
+    """Code fractions landing exactly on the early and late thresholds."""
+    sc = Scenario(seed=67, samples=900)
+    rng = sc.rng
+    for chan in range(CHANS):
+        event = open_event(rng, 2 + chan, chan, sig=[SIG_CA, SIG_L5, SIG_L2C][chan % 3],
+                           code_len=63 if chan % 3 == 0 else None)
+        half = [0x80000000, 0x0CCCCCCD, 0x40000000, 0x2AAAAAAB][chan % 4]
+        event.cfg["half_spacing"] = half
+        # f reaches h after one sample (late threshold) or 2^32 - h (early threshold)
+        event.update.code_fcw = half if chan % 2 else (1 << 32) - half
+        sc.events.append(event)
+    await play(dut, sc)

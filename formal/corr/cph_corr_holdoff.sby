@@ -1,0 +1,24 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 40
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS -I. cph_pkg.sv cph_corr_cmd.sv cph_corr_mbox.sv cph_corr_engine.sv cph_corr_holdoff.sv --top cph_corr_holdoff
+prep -top cph_corr_holdoff
+
+[files]
+../../rtl/common/cph_assert.svh
+../../rtl/pkg/cph_pkg.sv
+../../rtl/corr/cph_corr_cmd.sv
+../../rtl/corr/cph_corr_mbox.sv
+../../rtl/corr/cph_corr_engine.sv
+cph_corr_holdoff.sv

@@ -1,0 +1,275 @@
+`include "cph_assert.svh"
+
+module cph_corr_holdoff
+  import cph_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        strobe_i,
+    input logic        tic_i,
+    input logic        cmd_valid_i,
+    input slot_t       cmd_slot_i,
+    input logic  [2:0] cmd_op_i,
+    input logic        cmd_sec_valid_i,
+    input sec_t        cmd_sec_i,
+    input logic        post_valid_i,
+    input slot_t       post_slot_i,
+    input gen_t        post_gen_i,
+    input logic        post_sec_valid_i,
+    input logic        wrap_i,
+    input sec_t        sec_next_i
+);
+
+  localparam slot_t LastSlot = slot_t'(NumSlots - 1);
+
+  // environment: strobes at least nine cycles apart, legal slots and ops
+  logic        [3:0] gap_q;
+  sample_bus_t       bus_q;
+  logic              strobe;
+
+  assign strobe = strobe_i && gap_q >= 4'd8;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= 4'd8;
+      bus_q <= '0;
+    end else begin
+      gap_q <= strobe ? 4'd0 : (gap_q < 4'd8 ? gap_q + 1'b1 : gap_q);
+      bus_q.valid <= strobe;
+      bus_q.tic <= tic_i;
+    end
+  end
+
+  logic       cmd_valid;
+  chan_op_e   cmd_op;
+  chan_cmd_t  cmd;
+  logic       post_valid;
+  loop_post_t post;
+
+  assign cmd_valid = cmd_valid_i && cmd_slot_i <= LastSlot && cmd_op_i <= 3'd5;
+  assign cmd_op = chan_op_e'(cmd_op_i);
+
+  always_comb begin
+    cmd = '0;
+    cmd.op = cmd_op;
+    cmd.cfg.enable = 1'b1;
+    cmd.update.code_fcw = 32'hC000_0000;
+    cmd.update.sec_valid = cmd_sec_valid_i;
+    cmd.update.sec_phase = cmd_sec_i;
+    post = '0;
+    post.valid = post_valid;
+    post.gen = post_gen_i;
+    post.code_fcw = 32'hC000_0000;
+    post.sec_valid = post_sec_valid_i;
+    post.sec_phase = cmd_sec_i;
+  end
+
+  assign post_valid = post_valid_i && post_slot_i <= LastSlot;
+
+  // code generator stand-in: fixed latency, free wrap on stepping visits
+  code_req_t req;
+  code_rsp_t rsp;
+  code_req_t [CodeLatency-1:0] req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      req_q <= {req_q[CodeLatency-2:0], req};
+    end
+  end
+
+  always_comb begin
+    rsp = '0;
+    rsp.valid = req_q[CodeLatency-1].valid;
+    rsp.slot = req_q[CodeLatency-1].slot;
+    rsp.wrap = req_q[CodeLatency-1].valid && req_q[CodeLatency-1].step && wrap_i;
+    rsp.sec_next = (sec_next_i < sec_t'(SecPeriod)) ? sec_next_i : '0;
+  end
+
+  logic [NumSlots-1:0] pending;
+  slot_cfg_t code_cfg;
+
+  cph_corr_engine u_engine (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .bus_i            (bus_q),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_slot_i       (cmd_slot_i),
+      .cmd_i            (cmd),
+      .post_valid_i     (post_valid),
+      .post_slot_i      (post_slot_i),
+      .post_i           (post),
+      .code_req_o       (req),
+      .code_cfg_o       (code_cfg),
+      .code_rsp_i       (rsp),
+      .open_o           (),
+      .loop_mode_o      (),
+      .pending_o        (pending),
+      .gen_o            (),
+      .status_slot_i    ('0),
+      .status_o         (),
+      .rec_pending_o    (),
+      .rec_slot_i       ('0),
+      .rec_take_i       (1'b0),
+      .rec_entry_o      (),
+      .loop_pending_o   (),
+      .loop_slot_i      ('0),
+      .loop_take_i      (1'b0),
+      .loop_entry_o     (),
+      .loop_dump_valid_o(),
+      .loop_dump_slot_o (),
+      .snap_o           (),
+      .dump_lost_o      ()
+  );
+
+  // reference of the posting rules, written apart from the engine
+  logic  frame_q;
+  slot_t slot_q;
+  logic  visit;
+  slot_t visit_slot;
+
+  assign visit = bus_q.valid || frame_q;
+  assign visit_slot = bus_q.valid ? '0 : slot_q;
+
+  logic [NumSlots-1:0] enable_q;
+  logic [NumSlots-1:0] restart_q;
+  logic [NumSlots-1:0] loop_q;
+  gen_t [NumSlots-1:0] gen_q;
+  logic [NumSlots-1:0] post_valid_q;
+  logic [NumSlots-1:0] post_loop_q;
+  logic [NumSlots-1:0] post_sec_q;
+  logic [NumSlots-1:0] epoch_q;
+  logic [NumSlots-1:0][2:0] age_q;
+  logic [3:0] sec_load_q;
+
+  logic expect_apply;
+  logic expect_sec_load;
+
+  always_comb begin
+    expect_apply = visit && enable_q[visit_slot] && !restart_q[visit_slot] &&
+                   epoch_q[visit_slot] && post_valid_q[visit_slot];
+    expect_sec_load = expect_apply && post_sec_q[visit_slot];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q      <= 1'b0;
+      slot_q       <= '0;
+      enable_q     <= '0;
+      restart_q    <= '0;
+      loop_q       <= '0;
+      gen_q        <= '0;
+      post_valid_q <= '0;
+      post_loop_q  <= '0;
+      post_sec_q   <= '0;
+      epoch_q      <= '0;
+      age_q        <= '1;
+      sec_load_q   <= '0;
+    end else begin
+      if (bus_q.valid) begin
+        frame_q <= 1'b1;
+        slot_q  <= slot_t'(1);
+      end else if (frame_q) begin
+        frame_q <= slot_q != LastSlot;
+        slot_q  <= slot_q + 1'b1;
+      end
+      sec_load_q <= {sec_load_q[2:0], expect_sec_load};
+
+      for (int s = 0; s < NumSlots; s++) begin
+        logic hit;
+        logic host_post;
+        hit = cmd_valid && cmd_slot_i == slot_t'(s);
+
+        // commit of the visit answered now, unless OPEN or CLOSE came within its flight
+        if (rsp.valid && rsp.slot == slot_t'(s) && age_q[s] > 3'd5 &&
+            !(hit && (cmd_op == ChanOpen || cmd_op == ChanClose))) begin
+          epoch_q[s] <= rsp.wrap;
+        end
+        if (hit && (cmd_op == ChanOpen || cmd_op == ChanClose)) begin
+          age_q[s] <= '0;
+        end else if (age_q[s] != '1) begin
+          age_q[s] <= age_q[s] + 1'b1;
+        end
+
+        host_post = post_valid_q[s] && !post_loop_q[s];
+        if (visit && visit_slot == slot_t'(s)) begin
+          restart_q[s] <= 1'b0;
+          if (restart_q[s]) begin
+            epoch_q[s] <= 1'b0;
+          end
+          if (expect_apply) begin
+            post_valid_q[s] <= 1'b0;
+            host_post = 1'b0;
+          end
+        end
+
+        if (hit) begin
+          gen_q[s] <= gen_q[s] + 1'b1;
+          unique case (cmd_op)
+            ChanOpen: begin
+              enable_q[s] <= 1'b1;
+              restart_q[s] <= 1'b1;
+              loop_q[s] <= 1'b0;
+              post_valid_q[s] <= 1'b0;
+            end
+            ChanClose: begin
+              enable_q[s] <= 1'b0;
+              restart_q[s] <= 1'b1;
+              loop_q[s] <= 1'b0;
+              post_valid_q[s] <= 1'b0;
+            end
+            ChanSteer: begin
+              post_valid_q[s] <= 1'b1;
+              post_loop_q[s]  <= 1'b0;
+              post_sec_q[s]   <= cmd_sec_valid_i;
+            end
+            ChanLoopsOn: loop_q[s] <= 1'b1;
+            ChanLoopsOff: begin
+              loop_q[s] <= 1'b0;
+              if (post_loop_q[s]) begin
+                post_valid_q[s] <= 1'b0;
+              end
+            end
+            default: gen_q[s] <= gen_q[s];
+          endcase
+        end else if (post_valid && post_slot_i == slot_t'(s) && loop_q[s] &&
+                     post_gen_i == gen_q[s] && !host_post) begin
+          post_valid_q[s] <= 1'b1;
+          post_loop_q[s]  <= 1'b1;
+          post_sec_q[s]   <= post_sec_valid_i;
+        end
+      end
+    end
+  end
+
+  logic unused;
+  assign unused = ^{code_cfg, req.init, req.early_next, req.late_prev, req.sec_phase};
+
+  // a post leaves the pending register only at a dump epoch visit or by a command
+  `CPH_ASSERT(pending_matches, pending == post_valid_q)
+  // the applied post reaches the code generator request of that visit
+  `CPH_ASSERT(sec_load_matches, req.valid |-> req.sec_load == sec_load_q[3])
+
+`ifdef FORMAL
+  logic past_valid_q = 1'b0;
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= 1'b1;
+    if (!past_valid_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (past_valid_q && rst_ni) begin
+      assert (pending == post_valid_q);
+      assert (!req.valid || req.sec_load == sec_load_q[3]);
+      cover (expect_apply && post_loop_q[visit_slot]);
+      cover (expect_sec_load);
+    end
+  end
+`endif
+
+endmodule

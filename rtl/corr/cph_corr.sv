@@ -1,0 +1,145 @@
+`include "cph_assert.svh"
+
+module cph_corr #(
+    parameter  int unsigned NumEngines  = cph_pkg::MaxEngines,
+    parameter  bit          EnableL2c   = 1'b1,
+    parameter  bit          EnableL5    = 1'b1,
+    localparam int unsigned NumChannels = NumEngines * cph_pkg::NumSlots
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  cph_pkg::sample_bus_t                    bus_i,
+    input  logic                                    cmd_valid_i,
+    input  cph_pkg::chan_cmd_t                      cmd_i,
+    input  cph_pkg::loop_post_t                     loop_post_i,
+    output logic                  [NumChannels-1:0] open_o,
+    output logic                  [NumChannels-1:0] loop_mode_o,
+    output logic                  [NumChannels-1:0] pending_o,
+    output cph_pkg::gen_t         [NumChannels-1:0] gen_o,
+    input  cph_pkg::chan_t                          status_sel_i,
+    output cph_pkg::chan_status_t                   status_o,
+    output logic                  [NumChannels-1:0] rec_pending_o,
+    input  cph_pkg::chan_t                          rec_sel_i,
+    input  logic                                    rec_take_i,
+    output cph_pkg::mbox_entry_t                    rec_entry_o,
+    output logic                  [ NumEngines-1:0] loop_dump_valid_o,
+    output cph_pkg::slot_t        [ NumEngines-1:0] loop_dump_slot_o,
+    output logic                  [NumChannels-1:0] loop_pending_o,
+    input  cph_pkg::chan_t                          loop_sel_i,
+    input  logic                                    loop_take_i,
+    output cph_pkg::mbox_entry_t                    loop_entry_o,
+    output cph_pkg::snap_wr_t     [ NumEngines-1:0] snap_o,
+    output logic                                    dump_lost_o
+);
+
+  typedef struct packed {
+    logic                            valid;
+    logic [cph_pkg::EngineWidth-1:0] engine;
+    cph_pkg::slot_t                  slot;
+  } chan_loc_t;
+
+  // channel ch sits in engine ch/9, slot ch%9
+  function automatic chan_loc_t locate(cph_pkg::chan_t chan);
+    chan_loc_t loc;
+    loc = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      if (chan >= cph_pkg::chan_t'(e * cph_pkg::NumSlots) && chan < cph_pkg::chan_t'((e + 1) * cph_pkg::NumSlots)) begin
+        loc.valid  = 1'b1;
+        loc.engine = cph_pkg::EngineWidth'(e);
+        loc.slot   = cph_pkg::slot_t'(chan - cph_pkg::chan_t'(e * cph_pkg::NumSlots));
+      end
+    end
+    return loc;
+  endfunction
+
+  chan_loc_t cmd_loc;
+  chan_loc_t post_loc;
+  chan_loc_t status_loc;
+  chan_loc_t rec_loc;
+  chan_loc_t loop_loc;
+
+  assign cmd_loc    = locate(cmd_i.chan);
+  assign post_loc   = locate(loop_post_i.chan);
+  assign status_loc = locate(status_sel_i);
+  assign rec_loc    = locate(rec_sel_i);
+  assign loop_loc   = locate(loop_sel_i);
+
+  cph_pkg::chan_status_t [NumEngines-1:0] engine_status;
+  cph_pkg::mbox_entry_t  [NumEngines-1:0] engine_rec_entry;
+  cph_pkg::mbox_entry_t  [NumEngines-1:0] engine_loop_entry;
+  logic                  [NumEngines-1:0] engine_dump_lost;
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine
+    cph_pkg::code_req_t code_req;
+    cph_pkg::slot_cfg_t code_cfg;
+    cph_pkg::code_rsp_t code_rsp;
+
+    cph_corr_engine u_engine (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .bus_i(bus_i),
+        .cmd_valid_i(cmd_valid_i && cmd_loc.valid && cmd_loc.engine == cph_pkg::EngineWidth'(e)),
+        .cmd_slot_i(cmd_loc.slot),
+        .cmd_i(cmd_i),
+        .post_valid_i(loop_post_i.valid && post_loc.valid && post_loc.engine == cph_pkg::EngineWidth'(e)),
+        .post_slot_i(post_loc.slot),
+        .post_i(loop_post_i),
+        .code_req_o(code_req),
+        .code_cfg_o(code_cfg),
+        .code_rsp_i(code_rsp),
+        .open_o(open_o[e*cph_pkg::NumSlots+:cph_pkg::NumSlots]),
+        .loop_mode_o(loop_mode_o[e*cph_pkg::NumSlots+:cph_pkg::NumSlots]),
+        .pending_o(pending_o[e*cph_pkg::NumSlots+:cph_pkg::NumSlots]),
+        .gen_o(gen_o[e*cph_pkg::NumSlots+:cph_pkg::NumSlots]),
+        .status_slot_i(status_loc.slot),
+        .status_o(engine_status[e]),
+        .rec_pending_o(rec_pending_o[e*cph_pkg::NumSlots+:cph_pkg::NumSlots]),
+        .rec_slot_i(rec_loc.slot),
+        .rec_take_i(rec_take_i && rec_loc.valid && rec_loc.engine == cph_pkg::EngineWidth'(e)),
+        .rec_entry_o(engine_rec_entry[e]),
+        .loop_pending_o(loop_pending_o[e*cph_pkg::NumSlots+:cph_pkg::NumSlots]),
+        .loop_slot_i(loop_loc.slot),
+        .loop_take_i(loop_take_i && loop_loc.valid && loop_loc.engine == cph_pkg::EngineWidth'(e)),
+        .loop_entry_o(engine_loop_entry[e]),
+        .loop_dump_valid_o(loop_dump_valid_o[e]),
+        .loop_dump_slot_o(loop_dump_slot_o[e]),
+        .snap_o(snap_o[e]),
+        .dump_lost_o(engine_dump_lost[e])
+    );
+
+    cph_code #(
+        .EnableL2c(EnableL2c),
+        .EnableL5 (EnableL5)
+    ) u_code (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .req_i (code_req),
+        .cfg_i (code_cfg),
+        .rsp_o (code_rsp)
+    );
+  end
+
+  // read ports
+  cph_pkg::chan_status_t status_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q <= '0;
+    end else begin
+      status_q <= status_loc.valid ? engine_status[status_loc.engine] : '0;
+    end
+  end
+
+  assign status_o     = status_q;
+  assign rec_entry_o  = rec_loc.valid ? engine_rec_entry[rec_loc.engine] : '0;
+  assign loop_entry_o = loop_loc.valid ? engine_loop_entry[loop_loc.engine] : '0;
+  assign dump_lost_o  = |engine_dump_lost;
+
+  `CPH_ASSERT(cmd_chan_range, cmd_valid_i && cmd_i.op != cph_pkg::ChanNop |-> cmd_loc.valid)
+  `CPH_ASSERT(post_chan_range, loop_post_i.valid |-> post_loc.valid)
+  `CPH_ASSERT(rec_take_range, rec_take_i |-> rec_loc.valid)
+  `CPH_ASSERT(loop_take_range, loop_take_i |-> loop_loc.valid)
+  `CPH_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
+  `CPH_ASSERT_KNOWN(loop_post_known, loop_post_i.valid)
+
+endmodule

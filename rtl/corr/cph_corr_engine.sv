@@ -1,0 +1,559 @@
+`include "cph_assert.svh"
+
+module cph_corr_engine
+  import cph_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  sample_bus_t                 bus_i,
+    input  logic                        cmd_valid_i,
+    input  slot_t                       cmd_slot_i,
+    input  chan_cmd_t                   cmd_i,
+    input  logic                        post_valid_i,
+    input  slot_t                       post_slot_i,
+    input  loop_post_t                  post_i,
+    output code_req_t                   code_req_o,
+    output slot_cfg_t                   code_cfg_o,
+    input  code_rsp_t                   code_rsp_i,
+    output logic         [NumSlots-1:0] open_o,
+    output logic         [NumSlots-1:0] loop_mode_o,
+    output logic         [NumSlots-1:0] pending_o,
+    output gen_t         [NumSlots-1:0] gen_o,
+    input  slot_t                       status_slot_i,
+    output chan_status_t                status_o,
+    output logic         [NumSlots-1:0] rec_pending_o,
+    input  slot_t                       rec_slot_i,
+    input  logic                        rec_take_i,
+    output mbox_entry_t                 rec_entry_o,
+    output logic         [NumSlots-1:0] loop_pending_o,
+    input  slot_t                       loop_slot_i,
+    input  logic                        loop_take_i,
+    output mbox_entry_t                 loop_entry_o,
+    output logic                        loop_dump_valid_o,
+    output slot_t                       loop_dump_slot_o,
+    output snap_wr_t                    snap_o,
+    output logic                        dump_lost_o
+);
+
+  localparam slot_t LastSlot = slot_t'(NumSlots - 1);
+
+  typedef struct packed {
+    slot_t              slot;
+    logic               init;
+    logic               dump;
+    logic               apply;
+    logic               tic;
+    logic               rec_en;
+    rx_time_t           rx_time;
+    sample_t sample;
+    logic [31:0]        half_spacing;
+    logic [63:0]        phase;
+    logic [63:0]        phase_next;
+    logic               phase_carry;
+    logic [31:0]        frac;
+    logic [31:0]        frac_next;
+    logic               slew_carry;
+    logic               code_carry;
+    logic signed [31:0] slew;
+    logic               slewing;
+    logic               step;
+    logic               early_next;
+    logic               late_prev;
+    logic [31:0]        carr_fcw;
+    logic [31:0]        code_fcw;
+    logic [31:0]        carr_fcw_next;
+    logic [31:0]        code_fcw_next;
+    logic [31:0]        slew_frac;
+    logic signed [31:0] slew_chips;
+    logic               from_loop;
+    logic               coh_valid;
+    coh_e               coh;
+    logic               sec_valid;
+    sec_t               sec_phase;
+    logic [31:0]        epoch;
+    logic               epoch_start;
+    logic               slew_seen;
+    logic               first;
+    logic signed [7:0]  mix_i;
+    logic signed [7:0]  mix_q;
+  } visit_t;
+
+  // slot control and command path
+  slot_cfg_t [NumSlots-1:0]       cfg;
+  logic      [NumSlots-1:0][31:0] init_carr_fcw;
+  logic      [NumSlots-1:0][31:0] init_code_fcw;
+  logic      [NumSlots-1:0]       restart;
+  logic      [NumSlots-1:0]       kill;
+  update_t   [NumSlots-1:0]       pending;
+  gen_t      [NumSlots-1:0]       gen;
+  logic      [NumSlots-1:0]       loop_mode;
+  logic      [NumSlots-1:0][15:0] replaced;
+  logic      [NumSlots-1:0][15:0] lost;
+
+  logic                           s0_valid;
+  slot_t                          s0_slot;
+  logic                           s0_active;
+  logic                           s0_apply;
+
+  cph_corr_cmd u_cmd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (cmd_valid_i),
+      .cmd_slot_i   (cmd_slot_i),
+      .cmd_i        (cmd_i),
+      .post_valid_i (post_valid_i),
+      .post_slot_i  (post_slot_i),
+      .post_i       (post_i),
+      .visit_valid_i(s0_valid),
+      .visit_slot_i (s0_slot),
+      .visit_apply_i(s0_apply),
+      .cfg_o        (cfg),
+      .carr_fcw_o   (init_carr_fcw),
+      .code_fcw_o   (init_code_fcw),
+      .restart_o    (restart),
+      .kill_o       (kill),
+      .pending_o    (pending),
+      .gen_o        (gen),
+      .loop_mode_o  (loop_mode),
+      .replaced_o   (replaced)
+  );
+
+  // dynamic slot state, written by the pipeline only
+  logic     [NumSlots-1:0][63:0] phase_q;
+  logic     [NumSlots-1:0][31:0] frac_q;
+  logic     [NumSlots-1:0][31:0] slew_q;
+  logic     [NumSlots-1:0][31:0] carr_fcw_q;
+  logic     [NumSlots-1:0][31:0] code_fcw_q;
+  logic     [NumSlots-1:0][31:0] epoch_q;
+  logic     [NumSlots-1:0]       epoch_start_q;
+  sec_t     [NumSlots-1:0]       epoch_sec_q;
+  coh_e     [NumSlots-1:0]       coh_q;
+  logic     [NumSlots-1:0]       slew_seen_q;
+  logic     [NumSlots-1:0]       first_q;
+  logic     [NumSlots-1:0][31:0] applied_epoch_q;
+  rx_time_t [NumSlots-1:0]       start_q;
+  sums_t                         acc_q           [NumSlots];
+
+  // slot sequencer, slot s starts in cycle T+1+s
+  logic                          frame_run_q;
+  slot_t                         frame_slot_q;
+
+  assign s0_valid = bus_i.valid || frame_run_q;
+  assign s0_slot  = bus_i.valid ? '0 : frame_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_run_q  <= 1'b0;
+      frame_slot_q <= '0;
+    end else if (bus_i.valid) begin
+      frame_run_q  <= 1'b1;
+      frame_slot_q <= slot_t'(1);
+    end else if (frame_run_q) begin
+      frame_run_q  <= frame_slot_q != LastSlot;
+      frame_slot_q <= frame_slot_q + 1'b1;
+    end
+  end
+
+  // S0: slot state read, epoch and update decision
+  visit_t s0_visit;
+  logic   s0_epoch;
+  logic   s0_init;
+
+  always_comb begin
+    s0_visit  = '0;
+    s0_init   = 1'b0;
+    s0_epoch  = 1'b0;
+    s0_active = 1'b0;
+    s0_apply  = 1'b0;
+    if (s0_valid && s0_slot <= LastSlot) begin
+      s0_active = cfg[s0_slot].enable;
+      s0_init = restart[s0_slot];
+      s0_epoch = !s0_init && epoch_start_q[s0_slot];
+      s0_visit.dump = s0_active && s0_epoch && coh_boundary(coh_q[s0_slot], epoch_sec_q[s0_slot]);
+      s0_apply = s0_visit.dump && pending[s0_slot].valid;
+
+      s0_visit.slot = s0_slot;
+      s0_visit.init = s0_init;
+      s0_visit.apply = s0_apply;
+      s0_visit.tic = bus_i.tic;
+      s0_visit.rec_en = cfg[s0_slot].rec_en;
+      s0_visit.rx_time = bus_i.rx_time;
+      s0_visit.sample = (cfg[s0_slot].band <= BandL5) ? bus_i.sample[cfg[s0_slot].band] : '0;
+      s0_visit.half_spacing = cfg[s0_slot].half_spacing;
+      s0_visit.epoch_start = s0_epoch;
+
+      if (s0_init) begin
+        s0_visit.carr_fcw = init_carr_fcw[s0_slot];
+        s0_visit.code_fcw = init_code_fcw[s0_slot];
+        s0_visit.first    = 1'b1;
+      end else begin
+        s0_visit.phase     = phase_q[s0_slot];
+        s0_visit.frac      = frac_q[s0_slot];
+        s0_visit.slew      = slew_q[s0_slot];
+        s0_visit.carr_fcw  = carr_fcw_q[s0_slot];
+        s0_visit.code_fcw  = code_fcw_q[s0_slot];
+        s0_visit.epoch     = epoch_q[s0_slot];
+        s0_visit.slew_seen = slew_seen_q[s0_slot];
+        s0_visit.first     = first_q[s0_slot];
+      end
+
+      s0_visit.carr_fcw_next = s0_visit.carr_fcw;
+      s0_visit.code_fcw_next = s0_visit.code_fcw;
+      if (s0_apply) begin
+        s0_visit.carr_fcw_next = pending[s0_slot].carr_fcw;
+        s0_visit.code_fcw_next = pending[s0_slot].code_fcw;
+        s0_visit.slew_frac     = pending[s0_slot].slew_frac;
+        s0_visit.slew_chips    = pending[s0_slot].slew_chips;
+        s0_visit.from_loop     = pending[s0_slot].from_loop;
+        s0_visit.coh_valid     = pending[s0_slot].coh_valid;
+        s0_visit.coh           = pending[s0_slot].coh;
+        s0_visit.sec_valid     = pending[s0_slot].sec_valid;
+        s0_visit.sec_phase     = pending[s0_slot].sec_phase;
+      end
+    end
+  end
+
+  // pipeline registers; only the active bits are reset
+  // each stage register carries the whole visit, and synthesis trims the fields no later stage reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  visit_t             s1_q;
+  visit_t             s2_q;
+  visit_t             s3_q;
+  visit_t             s4_q;
+  visit_t             s5_q;
+  visit_t             s6_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  visit_t             s1_d;
+  visit_t             s2_d;
+  visit_t             s3_d;
+  logic        [ 6:1] active_q;
+  logic        [ 6:1] active_d;
+  logic               req_valid_q;
+  logic               req_valid_d;
+  sums_t              acc_old_q;
+
+  // S1: low phase add, slew fraction, wipe-off, early and late select
+  logic signed [ 7:0] cos_value;
+  logic signed [ 7:0] sin_value;
+  logic signed [ 7:0] sample_i;
+  logic signed [ 7:0] sample_q;
+  logic        [31:0] early_sum;
+
+  always_comb begin
+    s1_d = s1_q;
+
+    unique case (s1_q.phase[31:29])
+      3'd0: begin
+        cos_value = 8'sd2;
+        sin_value = 8'sd1;
+      end
+      3'd1: begin
+        cos_value = 8'sd1;
+        sin_value = 8'sd2;
+      end
+      3'd2: begin
+        cos_value = -8'sd1;
+        sin_value = 8'sd2;
+      end
+      3'd3: begin
+        cos_value = -8'sd2;
+        sin_value = 8'sd1;
+      end
+      3'd4: begin
+        cos_value = -8'sd2;
+        sin_value = -8'sd1;
+      end
+      3'd5: begin
+        cos_value = -8'sd1;
+        sin_value = -8'sd2;
+      end
+      3'd6: begin
+        cos_value = 8'sd1;
+        sin_value = -8'sd2;
+      end
+      default: begin
+        cos_value = 8'sd2;
+        sin_value = -8'sd1;
+      end
+    endcase
+    sample_i = {{4{s1_q.sample.i[3]}}, s1_q.sample.i};
+    sample_q = {{4{s1_q.sample.q[3]}}, s1_q.sample.q};
+    s1_d.mix_i = sample_i * cos_value + sample_q * sin_value;
+    s1_d.mix_q = sample_q * cos_value - sample_i * sin_value;
+
+    {s1_d.phase_carry, s1_d.phase_next[31:0]} = {1'b0, s1_q.phase[31:0]} +
+                                                 {1'b0, s1_q.carr_fcw_next};
+    {s1_d.slew_carry, s1_d.frac_next} = {1'b0, s1_q.frac} + {1'b0, s1_q.slew_frac};
+    s1_d.slew = s1_q.slew + s1_q.slew_chips;
+
+    {s1_d.early_next, early_sum} = {1'b0, s1_q.frac} + {1'b0, s1_q.half_spacing};
+    s1_d.late_prev = s1_q.frac < s1_q.half_spacing;
+
+    s1_d.epoch = s1_q.epoch + 32'(s1_q.epoch_start);
+  end
+
+  // S2: high phase add, code NCO add, slew carry
+  always_comb begin
+    s2_d = s2_q;
+    s2_d.phase_next[63:32] = s2_q.phase[63:32] + {32{s2_q.carr_fcw_next[31]}} +
+                             32'(s2_q.phase_carry);
+    {s2_d.code_carry, s2_d.frac_next} = {1'b0, s2_q.frac_next} + {1'b0, s2_q.code_fcw_next};
+    s2_d.slew = s2_q.slew + 32'(s2_q.slew_carry);
+  end
+
+  // S3: step decision against the outstanding slew
+  logic s3_ahead;
+  logic s3_behind;
+
+  always_comb begin
+    s3_d = s3_q;
+    s3_d.slewing = s3_q.slew != '0;
+    s3_ahead = s3_d.slewing && !s3_q.slew[31];
+    s3_behind = s3_q.slew[31];
+    s3_d.step = !s3_q.init && (s3_ahead || (s3_q.code_carry && !s3_behind));
+    if (s3_ahead && !s3_q.code_carry) begin
+      s3_d.slew = s3_q.slew - 1'b1;
+    end else if (s3_behind && s3_q.code_carry) begin
+      s3_d.slew = s3_q.slew + 1'b1;
+    end
+  end
+
+  // a command that restarts the slot discards its visits in flight
+  assign active_d[1] = s0_active;
+  assign active_d[2] = active_q[1];
+  assign active_d[3] = active_q[2];
+  assign active_d[4] = active_q[3] && !kill[s3_q.slot];
+  assign active_d[5] = active_q[4];
+  assign active_d[6] = active_q[5];
+  assign req_valid_d = active_d[4];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q    <= '0;
+      req_valid_q <= 1'b0;
+    end else begin
+      active_q    <= active_d;
+      req_valid_q <= req_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q      <= s0_visit;
+    s2_q      <= s1_d;
+    s3_q      <= s2_d;
+    s4_q      <= s3_d;
+    s5_q      <= s4_q;
+    s6_q      <= s5_q;
+    acc_old_q <= acc_q[s5_q.slot];
+  end
+
+  // S4: code generator request
+  always_comb begin
+    code_req_o            = '0;
+    code_req_o.valid      = req_valid_q;
+    code_req_o.slot       = s4_q.slot;
+    code_req_o.init       = s4_q.init;
+    code_req_o.step       = s4_q.step;
+    code_req_o.early_next = s4_q.early_next;
+    code_req_o.late_prev  = s4_q.late_prev;
+    code_req_o.sec_load   = s4_q.apply && s4_q.sec_valid;
+    code_req_o.sec_phase  = s4_q.sec_phase;
+  end
+
+  assign code_cfg_o = cfg[s4_q.slot];
+
+  // S6: accumulate, dump and write back
+  logic                    commit;
+  logic                    dump;
+  chip_val_t [NumSums-1:0] replica;
+  sums_t                   acc_base;
+  sums_t                   acc_new;
+  dump_hdr_t               dump_hdr;
+
+  assign commit = active_q[6] && !kill[s6_q.slot];
+  assign dump   = commit && s6_q.dump;
+
+  assign replica[SumDataEarly]   = code_rsp_i.early.data;
+  assign replica[SumDataPrompt]  = code_rsp_i.prompt.data;
+  assign replica[SumDataLate]    = code_rsp_i.late.data;
+  assign replica[SumPilotEarly]  = code_rsp_i.early.pilot;
+  assign replica[SumPilotPrompt] = code_rsp_i.prompt.pilot;
+  assign replica[SumPilotLate]   = code_rsp_i.late.pilot;
+
+  logic signed [7:0] term_i[NumSums];
+  logic signed [7:0] term_q[NumSums];
+
+  always_comb begin
+    acc_base = (s6_q.init || s6_q.dump) ? '0 : acc_old_q;
+    for (int k = 0; k < NumSums; k++) begin
+      term_i[k] = '0;
+      term_q[k] = '0;
+      if (replica[k].en) begin
+        term_i[k] = replica[k].sign ? -s6_q.mix_i : s6_q.mix_i;
+        term_q[k] = replica[k].sign ? -s6_q.mix_q : s6_q.mix_q;
+      end
+      acc_new[k].i = acc_base[k].i + {{24{term_i[k][7]}}, term_i[k]};
+      acc_new[k].q = acc_base[k].q + {{24{term_q[k][7]}}, term_q[k]};
+    end
+  end
+
+  always_comb begin
+    dump_hdr               = '0;
+    dump_hdr.epoch         = s6_q.epoch;
+    dump_hdr.rx_time       = s6_q.rx_time;
+    dump_hdr.carr_fcw_used = s6_q.carr_fcw;
+    dump_hdr.code_fcw_used = s6_q.code_fcw;
+    dump_hdr.carr_fcw_next = s6_q.carr_fcw_next;
+    dump_hdr.code_fcw_next = s6_q.code_fcw_next;
+    dump_hdr.gen           = gen[s6_q.slot];
+    dump_hdr.flags.applied = s6_q.apply;
+    dump_hdr.flags.loop    = s6_q.apply && s6_q.from_loop;
+    dump_hdr.flags.slew    = s6_q.slew_seen;
+    dump_hdr.flags.first   = s6_q.first;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      acc_q[s6_q.slot] <= acc_new;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q         <= '0;
+      frac_q          <= '0;
+      slew_q          <= '0;
+      carr_fcw_q      <= '0;
+      code_fcw_q      <= '0;
+      epoch_q         <= '0;
+      epoch_start_q   <= '0;
+      epoch_sec_q     <= '0;
+      coh_q           <= {NumSlots{Coh1}};
+      slew_seen_q     <= '0;
+      first_q         <= '0;
+      applied_epoch_q <= '0;
+      start_q         <= '0;
+    end else if (commit) begin
+      phase_q[s6_q.slot]       <= s6_q.phase_next;
+      frac_q[s6_q.slot]        <= s6_q.frac_next;
+      slew_q[s6_q.slot]        <= s6_q.slew;
+      carr_fcw_q[s6_q.slot]    <= s6_q.carr_fcw_next;
+      code_fcw_q[s6_q.slot]    <= s6_q.code_fcw_next;
+      epoch_q[s6_q.slot]       <= s6_q.epoch;
+      epoch_start_q[s6_q.slot] <= code_rsp_i.wrap;
+      if (code_rsp_i.wrap) begin
+        epoch_sec_q[s6_q.slot] <= code_rsp_i.sec_next;
+      end
+      if (s6_q.init) begin
+        coh_q[s6_q.slot]   <= Coh1;
+        start_q[s6_q.slot] <= s6_q.rx_time;
+      end else if (s6_q.apply && s6_q.coh_valid) begin
+        coh_q[s6_q.slot] <= s6_q.coh;
+      end
+      if (s6_q.apply) begin
+        applied_epoch_q[s6_q.slot] <= s6_q.epoch;
+      end
+      slew_seen_q[s6_q.slot] <= (s6_q.slew_seen && !s6_q.dump) || s6_q.slewing;
+      first_q[s6_q.slot]     <= s6_q.first && !s6_q.dump;
+    end
+  end
+
+  // dump mailbox
+  cph_corr_mbox u_mbox (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .wr_valid_i       (dump),
+      .wr_slot_i        (s6_q.slot),
+      .wr_hdr_i         (dump_hdr),
+      .wr_sums_i        (acc_old_q),
+      .wr_rec_i         (s6_q.rec_en),
+      .wr_loop_i        (loop_mode[s6_q.slot]),
+      .rec_pending_o    (rec_pending_o),
+      .rec_slot_i       (rec_slot_i),
+      .rec_take_i       (rec_take_i),
+      .rec_entry_o      (rec_entry_o),
+      .loop_pending_o   (loop_pending_o),
+      .loop_slot_i      (loop_slot_i),
+      .loop_take_i      (loop_take_i),
+      .loop_entry_o     (loop_entry_o),
+      .loop_dump_valid_o(loop_dump_valid_o),
+      .loop_dump_slot_o (loop_dump_slot_o),
+      .dump_lost_o      (dump_lost_o),
+      .lost_o           (lost)
+  );
+
+  // TIC snapshot
+  snap_wr_t snap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_q <= '0;
+    end else begin
+      snap_q.valid <= commit && s6_q.tic;
+      snap_q.slot  <= s6_q.slot;
+      if (commit && s6_q.tic) begin
+        snap_q.snap.chip        <= code_rsp_i.chip;
+        snap_q.snap.code_frac   <= s6_q.frac;
+        snap_q.snap.epoch       <= s6_q.epoch;
+        snap_q.snap.carr_cycles <= s6_q.phase[63:32];
+        snap_q.snap.carr_phase  <= s6_q.phase[31:0];
+        snap_q.snap.carr_fcw    <= s6_q.carr_fcw_next;
+        snap_q.snap.code_fcw    <= s6_q.code_fcw_next;
+        snap_q.snap.slewing     <= s6_q.slewing;
+        snap_q.snap.loop_mode   <= loop_mode[s6_q.slot];
+      end
+    end
+  end
+
+  assign snap_o = snap_q;
+
+  logic unused_rsp;
+  assign unused_rsp = ^{code_rsp_i.valid, code_rsp_i.slot, code_rsp_i.sec, early_sum};
+
+  // per-slot outputs and status
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    assign open_o[s]      = cfg[s].enable;
+    assign loop_mode_o[s] = loop_mode[s];
+    assign pending_o[s]   = pending[s].valid;
+    assign gen_o[s]       = gen[s];
+  end
+
+  always_comb begin
+    status_o = '0;
+    if (status_slot_i <= LastSlot) begin
+      status_o.open          = cfg[status_slot_i].enable;
+      status_o.loop_mode     = loop_mode[status_slot_i];
+      status_o.pending       = pending[status_slot_i].valid;
+      status_o.slewing       = slew_q[status_slot_i] != '0;
+      status_o.restart       = restart[status_slot_i];
+      status_o.gen           = gen[status_slot_i];
+      status_o.epoch         = epoch_q[status_slot_i];
+      status_o.applied_epoch = applied_epoch_q[status_slot_i];
+      status_o.replaced      = replaced[status_slot_i];
+      status_o.lost          = lost[status_slot_i];
+      status_o.start         = start_q[status_slot_i];
+      status_o.slew_left     = slew_q[status_slot_i];
+      status_o.carr_fcw      = carr_fcw_q[status_slot_i];
+      status_o.code_fcw      = code_fcw_q[status_slot_i];
+    end
+  end
+
+  // frame and pipeline checks
+  `CPH_ASSERT(frame_spacing, bus_i.valid |-> !frame_run_q)
+  `CPH_ASSERT(frame_slot_range, frame_run_q |-> frame_slot_q <= LastSlot)
+  `CPH_ASSERT(code_rsp_valid, code_rsp_i.valid == $past(req_valid_q, CodeLatency))
+  `CPH_ASSERT(code_rsp_slot, code_rsp_i.valid |-> code_rsp_i.slot == s6_q.slot)
+  `CPH_ASSERT(commit_has_rsp, commit |-> code_rsp_i.valid)
+  `CPH_ASSERT(apply_on_dump, s0_apply |-> s0_visit.dump && !s0_init)
+  `CPH_ASSERT(init_no_epoch, s0_valid && s0_init |-> !s0_visit.dump)
+  `CPH_ASSERT(step_from_slew,
+              active_q[3] && s3_q.slew != '0 && !s3_q.slew[31] |-> s3_d.step || s3_q.init)
+  `CPH_ASSERT(
+      slew_toward_zero,
+      active_q[3] && !s3_q.init |-> (s3_q.slew[31] ? s3_d.slew[31] || s3_d.slew == '0 : !s3_d.slew[31]))
+  `CPH_ASSERT(wrap_needs_step, commit && code_rsp_i.wrap |-> s6_q.step)
+  `CPH_ASSERT(dump_on_epoch, dump |-> s6_q.epoch_start)
+  `CPH_ASSERT_KNOWN(code_req_known, code_req_o.valid)
+  `CPH_ASSERT_KNOWN(snap_valid_known, snap_o.valid)
+
+endmodule
