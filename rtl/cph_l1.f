@@ -1,0 +1,3 @@
+-F cph.f
+-GEnableL2c=0
+-GEnableL5=0
