@@ -1,0 +1,300 @@
+module tb_host
+  import cph_pkg::*;
+#(
+    parameter int unsigned NumEngines = MaxEngines,
+    parameter bit EnableL2c = 1'b1,
+    parameter bit EnableL5 = 1'b1,
+    parameter bit EnableAcq = 1'b1,
+    parameter bit EnableLoops = 1'b1,
+    parameter int unsigned AxiAddrWidth = 40
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [ApbAddrWidth-1:0] s_apb_paddr,
+    input  logic                    s_apb_psel,
+    input  logic                    s_apb_penable,
+    input  logic                    s_apb_pwrite,
+    input  logic [            31:0] s_apb_pwdata,
+    input  logic [             3:0] s_apb_pstrb,
+    input  logic [             2:0] s_apb_pprot,
+    output logic [            31:0] s_apb_prdata,
+    output logic                    s_apb_pready,
+    output logic                    s_apb_pslverr,
+
+    output logic [             3:0] m_axi_awid,
+    output logic [AxiAddrWidth-1:0] m_axi_awaddr,
+    output logic [             7:0] m_axi_awlen,
+    output logic [             2:0] m_axi_awsize,
+    output logic [             1:0] m_axi_awburst,
+    output logic                    m_axi_awlock,
+    output logic [             3:0] m_axi_awcache,
+    output logic [             2:0] m_axi_awprot,
+    output logic                    m_axi_awvalid,
+    input  logic                    m_axi_awready,
+    output logic [            63:0] m_axi_wdata,
+    output logic [             7:0] m_axi_wstrb,
+    output logic                    m_axi_wlast,
+    output logic                    m_axi_wvalid,
+    input  logic                    m_axi_wready,
+    input  logic [             3:0] m_axi_bid,
+    input  logic [             1:0] m_axi_bresp,
+    input  logic                    m_axi_bvalid,
+    output logic                    m_axi_bready,
+
+    output logic irq,
+
+    output logic                         cmd_valid,
+    output logic [$bits(chan_cmd_t)-1:0] cmd,
+    output logic                         loop_cfg_valid,
+    output logic [        ChanWidth-1:0] loop_cfg_chan,
+    output logic [$bits(loop_cfg_t)-1:0] loop_cfg,
+    output logic                         tic_cmd,
+    output logic                         tic_enable,
+    output logic [ $bits(tic_cfg_t)-1:0] tic_cfg,
+    output logic                         acq_start,
+    output logic                         acq_abort,
+    output logic [ $bits(acq_cfg_t)-1:0] acq_cfg,
+    output logic [                 31:0] agc_window,
+
+    input  logic                           dump_valid,
+    input  logic [          ChanWidth-1:0] dump_chan,
+    input  logic [$bits(mbox_entry_t)-1:0] dump_entry,
+    output logic [NumEngines*NumSlots-1:0] rec_pending,
+    output logic                           rec_take,
+    output logic [          ChanWidth-1:0] rec_sel,
+
+    input  logic                           tic_valid,
+    output logic                           tic_ready,
+    input  logic [$bits(rec_stream_t)-1:0] tic_rec,
+    input  logic                           mark_valid,
+    output logic                           mark_ready,
+    input  logic [$bits(rec_stream_t)-1:0] mark_rec,
+    input  logic                           acq_valid,
+    output logic                           acq_ready,
+    input  logic [$bits(rec_stream_t)-1:0] acq_rec,
+
+    input logic                           dump_lost,
+    input logic                           tic_event,
+    input logic                           tic_skip,
+    input logic                           mark_event,
+    input logic                           acq_done,
+    input logic                           agc_ready,
+    input logic                           overrun,
+    input logic [                   31:0] tic_count,
+    input logic [                   31:0] tic_skipped,
+    input logic [                   31:0] mark_count,
+    input logic [                   31:0] mark_lost,
+    input logic [                   31:0] agc_windows,
+    input logic [$bits(acq_status_t)-1:0] acq_status,
+    input logic [                   63:0] rx_time
+);
+
+  localparam int unsigned NumChannels = NumEngines * NumSlots;
+
+  // command stand-in: open and loop mode change at the end of the cycle after the access
+  logic      [NumChannels-1:0] open_q;
+  logic      [NumChannels-1:0] loop_mode_q;
+  chan_cmd_t                   cmd_struct;
+
+  assign cmd_struct = chan_cmd_t'(cmd);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q      <= '0;
+      loop_mode_q <= '0;
+    end else if (cmd_valid) begin
+      unique case (cmd_struct.op)
+        ChanOpen:     open_q[cmd_struct.chan] <= 1'b1;
+        ChanClose:    open_q[cmd_struct.chan] <= 1'b0;
+        ChanLoopsOn:  loop_mode_q[cmd_struct.chan] <= 1'b1;
+        ChanLoopsOff: loop_mode_q[cmd_struct.chan] <= 1'b0;
+        default:      ;
+      endcase
+    end
+  end
+
+  // status stand-in, registered like the engines, with values derived from the channel
+  chan_t        status_sel;
+  chan_status_t status_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q <= '0;
+    end else begin
+      status_q.open          <= status_sel[0];
+      status_q.loop_mode     <= status_sel[1];
+      status_q.pending       <= status_sel[2];
+      status_q.slewing       <= status_sel[3];
+      status_q.restart       <= status_sel[4];
+      status_q.gen           <= 8'(status_sel) + 8'd1;
+      status_q.epoch         <= 32'h0000_1000 + 32'(status_sel);
+      status_q.applied_epoch <= 32'h0000_2000 + 32'(status_sel);
+      status_q.replaced      <= 16'h0030 + 16'(status_sel);
+      status_q.lost          <= 16'h0040 + 16'(status_sel);
+      status_q.start         <= {32'hA000_0000 + 32'(status_sel), 32'hB000_0000 + 32'(status_sel)};
+      status_q.slew_left     <= -32'(status_sel);
+      status_q.carr_fcw      <= 32'hC000_0000 + 32'(status_sel);
+      status_q.code_fcw      <= 32'hD000_0000 + 32'(status_sel);
+    end
+  end
+
+  loop_status_t [NumChannels-1:0] loop_status;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      loop_status[c].cn0        = 16'h0100 + 16'(c);
+      loop_status[c].phase_lock = c[0];
+      loop_status[c].code_lock  = c[1];
+      loop_status[c].bit_sync   = c[2];
+      loop_status[c].sec_sync   = c[3];
+      loop_status[c].fll_on     = c[4];
+      loop_status[c].bit_phase  = 5'(c);
+      loop_status[c].rsvd       = '1;
+    end
+  end
+
+  // histogram stand-in, one cycle behind the select
+  logic [ 1:0] hist_band;
+  logic        hist_q;
+  logic [ 3:0] hist_bin;
+  logic [31:0] hist_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_count_q <= '0;
+    end else begin
+      hist_count_q <= {16'h4A00, 8'(hist_band), 4'(hist_q), hist_bin};
+    end
+  end
+
+  // mailbox stand-in: a take and a dump of one entry in a cycle give the old entry to the take
+  mbox_entry_t mailbox_q[NumChannels];
+  logic [NumChannels-1:0] pending_q;
+
+  always_ff @(posedge clk) begin
+    if (dump_valid) begin
+      mailbox_q[dump_chan] <= mbox_entry_t'(dump_entry);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      if (rec_take) begin
+        pending_q[rec_sel] <= 1'b0;
+      end
+      if (dump_valid) begin
+        pending_q[dump_chan] <= 1'b1;
+      end
+    end
+  end
+
+  assign rec_pending = pending_q;
+
+  chan_cmd_t   host_cmd;
+  loop_cfg_t   host_loop_cfg;
+  tic_cfg_t    host_tic_cfg;
+  acq_cfg_t    host_acq_cfg;
+  mbox_entry_t rec_entry;
+
+  assign rec_entry = mailbox_q[rec_sel];
+
+  cph_host #(
+      .NumEngines  (NumEngines),
+      .EnableL2c   (EnableL2c),
+      .EnableL5    (EnableL5),
+      .EnableAcq   (EnableAcq),
+      .EnableLoops (EnableLoops),
+      .AxiAddrWidth(AxiAddrWidth)
+  ) u_host (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .paddr_i         (s_apb_paddr),
+      .psel_i          (s_apb_psel),
+      .penable_i       (s_apb_penable),
+      .pwrite_i        (s_apb_pwrite),
+      .pwdata_i        (s_apb_pwdata),
+      .pstrb_i         (s_apb_pstrb),
+      .pprot_i         (s_apb_pprot),
+      .prdata_o        (s_apb_prdata),
+      .pready_o        (s_apb_pready),
+      .pslverr_o       (s_apb_pslverr),
+      .awid_o          (m_axi_awid),
+      .awaddr_o        (m_axi_awaddr),
+      .awlen_o         (m_axi_awlen),
+      .awsize_o        (m_axi_awsize),
+      .awburst_o       (m_axi_awburst),
+      .awlock_o        (m_axi_awlock),
+      .awcache_o       (m_axi_awcache),
+      .awprot_o        (m_axi_awprot),
+      .awvalid_o       (m_axi_awvalid),
+      .awready_i       (m_axi_awready),
+      .wdata_o         (m_axi_wdata),
+      .wstrb_o         (m_axi_wstrb),
+      .wlast_o         (m_axi_wlast),
+      .wvalid_o        (m_axi_wvalid),
+      .wready_i        (m_axi_wready),
+      .bid_i           (m_axi_bid),
+      .bresp_i         (m_axi_bresp),
+      .bvalid_i        (m_axi_bvalid),
+      .bready_o        (m_axi_bready),
+      .irq_o           (irq),
+      .cmd_valid_o     (cmd_valid),
+      .cmd_o           (host_cmd),
+      .open_i          (open_q),
+      .loop_mode_i     (loop_mode_q),
+      .pending_i       ('0),
+      .status_sel_o    (status_sel),
+      .status_i        (status_q),
+      .rec_pending_i   (pending_q),
+      .rec_sel_o       (rec_sel),
+      .rec_take_o      (rec_take),
+      .rec_entry_i     (rec_entry),
+      .dump_lost_i     (dump_lost),
+      .loop_cfg_valid_o(loop_cfg_valid),
+      .loop_cfg_chan_o (loop_cfg_chan),
+      .loop_cfg_o      (host_loop_cfg),
+      .loop_status_i   (loop_status),
+      .tic_cmd_o       (tic_cmd),
+      .tic_enable_o    (tic_enable),
+      .tic_cfg_o       (host_tic_cfg),
+      .tic_valid_i     (tic_valid),
+      .tic_ready_o     (tic_ready),
+      .tic_rec_i       (rec_stream_t'(tic_rec)),
+      .mark_valid_i    (mark_valid),
+      .mark_ready_o    (mark_ready),
+      .mark_rec_i      (rec_stream_t'(mark_rec)),
+      .tic_event_i     (tic_event),
+      .tic_skip_i      (tic_skip),
+      .mark_event_i    (mark_event),
+      .tic_count_i     (tic_count),
+      .tic_skipped_i   (tic_skipped),
+      .mark_count_i    (mark_count),
+      .mark_lost_i     (mark_lost),
+      .acq_start_o     (acq_start),
+      .acq_abort_o     (acq_abort),
+      .acq_cfg_o       (host_acq_cfg),
+      .acq_status_i    (acq_status_t'(acq_status)),
+      .acq_done_i      (acq_done),
+      .acq_valid_i     (acq_valid),
+      .acq_ready_o     (acq_ready),
+      .acq_rec_i       (rec_stream_t'(acq_rec)),
+      .rx_time_i       (rx_time),
+      .overrun_i       (overrun),
+      .agc_window_o    (agc_window),
+      .hist_band_o     (hist_band),
+      .hist_q_o        (hist_q),
+      .hist_bin_o      (hist_bin),
+      .hist_count_i    (hist_count_q),
+      .agc_ready_i     (agc_ready),
+      .agc_windows_i   (agc_windows)
+  );
+
+  assign cmd      = host_cmd;
+  assign loop_cfg = host_loop_cfg;
+  assign tic_cfg  = host_tic_cfg;
+  assign acq_cfg  = host_acq_cfg;
+
+endmodule
