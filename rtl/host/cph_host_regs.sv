@@ -231,7 +231,8 @@ module cph_host_regs
                        (ch_half_spacing_q < HalfSpacingMin) || (ch_half_spacing_q > HalfSpacingMax);
       end
       OpSteer: begin
-        argument_bad = ch_coh_q[3] && !coh_legal(ch_coh_q[2:0]);
+        argument_bad = (ch_coh_q[3] && !coh_legal(ch_coh_q[2:0])) ||
+            (ch_coh_q[9] && 32'(ch_coh_q[8:4]) >= SecPeriod);
       end
       OpLoops: begin
         build_bad = !EnableLoops;

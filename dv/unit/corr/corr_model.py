@@ -354,11 +354,13 @@ class CorrModel:
             ch.init_carr, ch.init_code = event.update.carr_fcw, event.update.code_fcw
             ch.pending = None
             ch.restart = True
+            ch.loop_mode = False
             ch.gen += 1
         elif event.op == OP_CLOSE:
             ch.enable = False
             ch.pending = None
             ch.restart = True
+            ch.loop_mode = False
             ch.gen += 1
         elif event.op == OP_STEER:
             if ch.pending is not None and not ch.pending.from_loop:

@@ -96,7 +96,7 @@ async def run_dut(dut, scenario):
     for event in scenario.events:
         events.setdefault(event.cycle, []).append(event)
     seen = dict(rec={c: [] for c in range(CHANS)}, loop={c: [] for c in range(CHANS)},
-                snaps=[], takes=[], loop_events=0, lost_pulses=0)
+                snaps=[], takes=[], loop_events=0, lost_pulses=0, modes=[])
     rec_next = None
     loop_next = None
     snap_width = SNAP_WR.width
@@ -147,6 +147,7 @@ async def run_dut(dut, scenario):
                 seen["snaps"].append((cycle, engine * NUM_SLOTS + snap["slot"], snap["snap"]))
         seen["loop_events"] += bin(int(dut.loop_dump_valid_o.value)).count("1")
         seen["lost_pulses"] += int(dut.dump_lost_o.value)
+        seen["modes"].append(int(dut.loop_mode_o.value))
 
         pending = int(dut.rec_pending_o.value)
         rec_next = None
@@ -242,6 +243,7 @@ async def play(dut, scenario):
     await reset(dut)
     seen = await run_dut(dut, scenario)
     await check(dut, scenario, model, seen)
+    scenario.seen = seen
     return model
 
 
@@ -408,3 +410,186 @@ async def test_spacing_boundaries(dut):
         event.update.code_fcw = half if chan % 2 else (1 << 32) - half
         sc.events.append(event)
     await play(dut, sc)
+
+
+def snapshots_by_sample(scenario, chan):
+    """DUT snapshots of one channel as (sample, snapshot), in sample order."""
+    sample_of = {cycle: n for n, cycle in enumerate(scenario.strobes)}
+    out = []
+    for cycle, got_chan, snap in scenario.seen["snaps"]:
+        if got_chan == chan:
+            out.append((sample_of[cycle - 8 - chan % NUM_SLOTS], snap))
+    return sorted(out, key=lambda item: item[0])
+
+
+async def read_status(dut, chan):
+    dut.status_sel_i.value = chan
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    status = STATUS.unpack(int(dut.status_o.value))
+    await RisingEdge(dut.clk_i)
+    return status
+
+
+@cocotb.test()
+async def test_slew_adds_to_outstanding(dut):
+    """L2C slew of +20,000 chips joined by a carrier-only steer, a second slew and a delay."""
+    sc = Scenario(seed=71, samples=26500, tic_period=500)
+    rng = sc.rng
+    fast, slow = int(0.9 * 2**32), int(0.02 * 2**32)
+    second_slew = {0: 0, 1: 3000, 2: -5000}
+    for chan in second_slew:
+        event = open_event(rng, 3 + chan, chan, sig=SIG_L2C, band=1)
+        event.update.code_fcw = fast
+        sc.events.append(event)
+        sc.events.append(Event(100 + chan, "cmd", chan, OP_STEER,
+                               update=Update(carr_fcw=rng.getrandbits(32), code_fcw=slow,
+                                             slew_chips=20000)))
+
+    # about five epochs into the slew, code rate unchanged
+    second_cycle = sc.strobes[6000]
+    for chan, slew in second_slew.items():
+        sc.events.append(Event(second_cycle + chan, "cmd", chan, OP_STEER,
+                               update=Update(carr_fcw=rng.getrandbits(32), code_fcw=slow,
+                                             slew_chips=slew)))
+    sc.events.sort(key=lambda e: e.cycle)
+    model = await play(dut, sc)
+
+    for chan, slew in second_slew.items():
+        total = 20000 + slew
+        start = model.chans[chan].start
+        applied = [hdr for hdr, _ in sc.seen["rec"][chan] if hdr["flags"]["applied"]]
+        assert len(applied) == 2, f"chan {chan}: {len(applied)} updates applied"
+
+        # the first epoch comes from the OPEN rate alone
+        first_epoch = start - (-1023 * 2**32 // fast)
+        assert applied[0]["epoch"] == 1 and applied[0]["rx_time"] == first_epoch, \
+            f"chan {chan}: first update at epoch {applied[0]['epoch']} sample {applied[0]['rx_time']}"
+        assert applied[1]["epoch"] >= 5, f"chan {chan}: second update at epoch {applied[1]['epoch']}"
+
+        # prompt position from the NCO alone, before any slew
+        def natural(sample):
+            return ((first_epoch - start) * fast + (sample - first_epoch) * slow) >> 32
+
+        snaps = [(n, s) for n, s in snapshots_by_sample(sc, chan) if n > first_epoch]
+        position = {n: s["epoch"] * 1023 + s["chip"] for n, s in snaps}
+
+        # one chip per sample while slewing forward
+        for (n0, s0), (n1, s1) in zip(snaps, snaps[1:]):
+            if s0["slewing"] and s1["slewing"]:
+                assert position[n1] - position[n0] == n1 - n0, \
+                    f"chan {chan}: {position[n1] - position[n0]} chips in {n1 - n0} samples"
+
+        settled = [n for n, s in snaps if not s["slewing"]]
+        assert settled, f"chan {chan}: slew never finished"
+        for n in settled:
+            ahead = position[n] - natural(n)
+            assert ahead == total, f"chan {chan} sample {n}: {ahead} chips ahead, expected {total}"
+        status = await read_status(dut, chan)
+        assert status["slew_left"] == 0 and not status["slewing"], f"chan {chan}: status {status}"
+
+
+@cocotb.test()
+async def test_mailbox_fcws_at_handover(dut):
+    """STEER then LOOPS before the epoch: old FCWs as used, steered FCWs as next."""
+    sc = Scenario(seed=83, samples=1600)
+    rng = sc.rng
+    chans = [0, 4, 8, 9, 13, 17]
+    opened = {}
+    for chan in chans:
+        event = open_event(rng, 2 + chan, chan, sig=SIG_CA if chan % 2 else SIG_L5,
+                           code_len=63 if chan % 2 else None)
+        opened[chan] = event.update
+        sc.events.append(event)
+    probe = sc.model()
+
+    # a LOOPS offset of 1 is the last cycle that still makes the epoch visit
+    loops_before = [1, 3, 10, 25, 2, 40]
+    steer_before = [1, 5, 1, 30, 17, 2]
+    steered = {}
+    for k, chan in enumerate(chans):
+        dump = [d for d in probe.dumps[chan] if d["cycle"] > 2500 + 40 * k][0]
+        loops_at = dump["cycle"] - loops_before[k]
+        event = steer_event(rng, loops_at - steer_before[k], chan)
+        steered[chan] = (dump["hdr"]["epoch"], event.update)
+        sc.events += [event, Event(loops_at, "cmd", chan, OP_LOOPS_ON)]
+    sc.events.sort(key=lambda e: e.cycle)
+    cycles = [e.cycle for e in sc.events]
+    assert len(cycles) == len(set(cycles)), "two commands in one cycle"
+    await play(dut, sc)
+
+    for chan in chans:
+        epoch, update = steered[chan]
+        entries = [hdr for hdr, _ in sc.seen["rec"][chan] if hdr["epoch"] == epoch]
+        assert len(entries) == 1, f"chan {chan}: no dump at epoch {epoch}"
+        hdr = entries[0]
+        want = dict(carr_fcw_used=opened[chan].carr_fcw, code_fcw_used=opened[chan].code_fcw,
+                    carr_fcw_next=update.carr_fcw, code_fcw_next=update.code_fcw)
+        got = {key: hdr[key] for key in want}
+        assert got == want, f"chan {chan}: FCWs {got} != {want}"
+        assert hdr["flags"]["applied"] == 1 and hdr["flags"]["loop"] == 0, f"chan {chan}: {hdr['flags']}"
+
+        # the loops see the same entry first
+        loop_entries = sc.seen["loop"][chan]
+        assert loop_entries and loop_entries[0][0] == hdr, f"chan {chan}: first loop entry differs"
+
+
+@cocotb.test()
+async def test_open_close_leave_loop_mode(dut):
+    """OPEN and CLOSE clear loop mode, LOOPS after OPEN enters it again."""
+    sc = Scenario(seed=89, samples=2600)
+    rng = sc.rng
+    reopen, close, drop_pending, back_to_back = 1, 5, 11, 16
+    chans = [reopen, close, drop_pending, back_to_back]
+    for chan in chans:
+        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA if chan % 2 else SIG_L5,
+                                    code_len=31 if chan % 2 else None))
+        sc.events.append(Event(300 + chan, "cmd", chan, OP_LOOPS_ON))
+
+    def post(cycle, chan):
+        update = Update(carr_fcw=rng.getrandbits(32),
+                        code_fcw=rng.randint(int(0.55 * 2**32), int(0.97 * 2**32)))
+        return Event(cycle, "post", chan, update=update)
+
+    sc.events += [
+        open_event(rng, 1200, reopen, sig=SIG_CA, code_len=31),
+        post(1700, reopen),
+        Event(1800, "cmd", reopen, OP_LOOPS_ON),
+        post(2500, reopen),
+        Event(1210, "cmd", close, OP_CLOSE),
+        open_event(rng, 1500, close, sig=SIG_CA, code_len=31),
+        post(1900, close),
+        post(1000, drop_pending),
+        open_event(rng, 1003, drop_pending, sig=SIG_L5),
+        post(1400, drop_pending),
+        open_event(rng, 1300, back_to_back, sig=SIG_L5),
+        Event(1301, "cmd", back_to_back, OP_LOOPS_ON),
+        post(1600, back_to_back),
+    ]
+    sc.events.sort(key=lambda e: e.cycle)
+    model = await play(dut, sc)
+
+    # loop mode changes the cycle after the command
+    mode = {chan: 0 for chan in chans}
+    changes = {}
+    for event in sc.events:
+        if event.kind == "cmd":
+            changes.setdefault(event.cycle + 1, []).append(event)
+    for cycle, seen_modes in enumerate(sc.seen["modes"]):
+        for event in changes.get(cycle, []):
+            if event.op == OP_LOOPS_ON:
+                mode[event.chan] = 1
+            elif event.op in (OP_OPEN, OP_CLOSE, OP_LOOPS_OFF):
+                mode[event.chan] = 0
+        for chan in chans:
+            got = (seen_modes >> chan) & 1
+            assert got == mode[chan], f"cycle {cycle} chan {chan}: loop mode {got}, expected {mode[chan]}"
+
+    def loop_updates(chan, after):
+        return [d for d in model.dumps[chan] if d["cycle"] > after and d["hdr"]["flags"]["loop"]]
+
+    assert loop_updates(reopen, 1800), "no loop update after LOOPS on the reopened channel"
+    assert loop_updates(reopen, 1200) == loop_updates(reopen, 1800), "loop post taken out of loop mode"
+    assert not loop_updates(close, 1210) and not loop_updates(drop_pending, 1003)
+    assert loop_updates(back_to_back, 1301)
+    assert not model.chans[close].loop_mode and not model.chans[drop_pending].loop_mode

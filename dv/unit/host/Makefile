@@ -28,6 +28,20 @@ check:
 	$(MAKE) sim
 	@test -f $(COCOTB_RESULTS_FILE) || { echo "host: no results file"; exit 1; }
 	@if grep -q "<failure" $(COCOTB_RESULTS_FILE); then echo "host: test failures"; exit 1; fi
+	$(MAKE) reduced
 	@echo "host: all tests passed"
+
+# second build with L2C, L5, acquisition and loops left out
+REDUCED_DIR = $(BUILD_DIR)/reduced
+REDUCED_PARAMS = -GEnableL2c=0 -GEnableL5=0 -GEnableAcq=0 -GEnableLoops=0
+
+.PHONY: reduced
+reduced:
+	@mkdir -p $(REDUCED_DIR)
+	@rm -f $(REDUCED_DIR)/results.xml
+	$(MAKE) sim SIM_BUILD=$(REDUCED_DIR)/sim_build COCOTB_RESULTS_FILE=$(REDUCED_DIR)/results.xml \
+	  COCOTB_TEST_MODULES=test_host_reduced EXTRA_ARGS="$(REDUCED_PARAMS)"
+	@test -f $(REDUCED_DIR)/results.xml || { echo "host reduced: no results file"; exit 1; }
+	@if grep -q "<failure" $(REDUCED_DIR)/results.xml; then echo "host reduced: test failures"; exit 1; fi
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

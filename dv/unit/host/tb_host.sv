@@ -105,8 +105,14 @@ module tb_host
       loop_mode_q <= '0;
     end else if (cmd_valid) begin
       unique case (cmd_struct.op)
-        ChanOpen:     open_q[cmd_struct.chan] <= 1'b1;
-        ChanClose:    open_q[cmd_struct.chan] <= 1'b0;
+        ChanOpen: begin
+          open_q[cmd_struct.chan]      <= 1'b1;
+          loop_mode_q[cmd_struct.chan] <= 1'b0;
+        end
+        ChanClose: begin
+          open_q[cmd_struct.chan]      <= 1'b0;
+          loop_mode_q[cmd_struct.chan] <= 1'b0;
+        end
         ChanLoopsOn:  loop_mode_q[cmd_struct.chan] <= 1'b1;
         ChanLoopsOff: loop_mode_q[cmd_struct.chan] <= 1'b0;
         default:      ;

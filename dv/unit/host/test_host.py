@@ -1137,3 +1137,133 @@ async def test_reset_mid_burst(dut):
     check(wr == 1, f"ring after reset {wr} drops {await env.drops()} ctrl {await env.read(CTRL)}")
     check_ring(env, [acq_record(40)])
     check(env.aw_log == [RING_BASE + 0x10000], "first burst at the base")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_record_copied_at_take(dut):
+    env = Env(dut)
+    await env.start()
+    await env.ring_setup(64)
+    env.ram.w_channel.set_pause_generator(iter(lambda: True, None))
+
+    # mailbox contents as the arbiter sees them, one cycle behind the dump
+    chan = 22
+    visible = {"entry": None}
+    takes = []
+
+    async def watch_takes():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.rec_take.value):
+                check(int(dut.rec_sel.value) == chan, "take of another channel")
+                takes.append((env.cycle, visible["entry"]))
+
+    cocotb.start_soon(watch_takes())
+    await RisingEdge(dut.clk)
+    dut.dump_valid.value = 1
+    dut.dump_chan.value = chan
+    dut.dump_entry.value = mbox_entry(chan, 1)
+    written = 1
+    await RisingEdge(dut.clk)
+    visible["entry"] = written
+    dut.dump_valid.value = 0
+    while not takes:
+        await RisingEdge(dut.clk)
+
+    # a new dump in every cycle after the take, so later takes also race a dump
+    for epoch in range(2, 40):
+        dut.dump_valid.value = 1
+        dut.dump_entry.value = mbox_entry(chan, epoch, flags=epoch & 0x1F)
+        written = epoch
+        await RisingEdge(dut.clk)
+        visible["entry"] = written
+    dut.dump_valid.value = 0
+    await ClockCycles(dut.clk, 200)
+    check(await env.read(RING_WR) == 0, "nothing lands while WREADY is low")
+
+    release(env.ram.w_channel)
+    await env.settle(2000)
+    check(len(takes) >= 3, f"only {len(takes)} takes")
+    check(takes[0][1] == 1, "first take saw the first entry")
+    check(await env.read(RING_WR) == len(takes), f"{len(takes)} takes, write index {await env.read(RING_WR)}")
+    expected = [dump_beats(chan, epoch, flags=0 if epoch == 1 else epoch & 0x1F) for _, epoch in takes]
+    check_ring(env, expected)
+    check(await env.drops() == [0, 0, 0, 0], "no drops")
+
+
+async def expect_sequence(env, commands, errors, last_error=None):
+    """Back-to-back CMD writes, checked against the expected error flags and issued commands."""
+    await ClockCycles(env.clk, 2)
+    env.cmd_log.clear()
+    results = await env.pin_access([(True, CMD, word) for word in commands])
+    await ClockCycles(env.clk, 3)
+    check([e for _, _, e in results] == errors, f"errors {[e for _, _, e in results]}, expected {errors}")
+    issued = [w_cycle + 1 for (w_cycle, _, e) in results if not e]
+    check([c for c, _ in env.cmd_log] == issued, f"commands issued in {env.cmd_log}, expected {issued}")
+    value = await env.read(CMD_ERR)
+    check(value == (last_error or 0), f"CMD_ERR 0x{value:04x}, expected 0x{last_error or 0:04x}")
+    await env.write(CMD_ERR, 0)
+    await env.write(STATUS, 1 << ST_CMD_ERROR)
+    return [CHAN_CMD.unpack(word)["op"] for _, word in env.cmd_log]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_back_to_back_commands(dut):
+    env = Env(dut)
+    await env.start()
+    await stage_channel(env)
+    await env.write(CH_COH, 0)
+    chan = 12
+
+    def word(op, enable=0):
+        return op | (chan << 8) | (enable << 16)
+
+    ops = await expect_sequence(env, [word(OP_OPEN), word(OP_STEER)], [0, 0])
+    check(ops == [CHAN_OPEN, CHAN_STEER], f"OPEN then STEER issued {ops}")
+
+    ops = await expect_sequence(env, [word(OP_CLOSE), word(OP_STEER)], [0, 1],
+                                ERR_CLOSED | (OP_STEER << 4) | (chan << 8))
+    check(ops == [CHAN_CLOSE], f"CLOSE then STEER issued {ops}")
+
+    await command(env, OP_OPEN, chan)
+    ops = await expect_sequence(env, [word(OP_LOOPS, 1), word(OP_STEER)], [0, 1],
+                                ERR_LOOP_MODE | (OP_STEER << 4) | (chan << 8))
+    check(ops == [CHAN_LOOPS_ON], f"LOOPS then STEER issued {ops}")
+
+    # the channel is in loop mode here, and the second OPEN takes it out
+    ops = await expect_sequence(env, [word(OP_OPEN), word(OP_LOOPS, 1), word(OP_OPEN), word(OP_STEER)],
+                                [0, 0, 0, 0])
+    check(ops == [CHAN_OPEN, CHAN_LOOPS_ON, CHAN_OPEN, CHAN_STEER], f"OPEN LOOPS OPEN STEER issued {ops}")
+
+    ops = await expect_sequence(env, [word(OP_LOOPS, 1), word(OP_LOOPS, 0), word(OP_STEER)], [0, 0, 0])
+    check(ops == [CHAN_LOOPS_ON, CHAN_LOOPS_OFF, CHAN_STEER], f"LOOPS on, off, STEER issued {ops}")
+
+    ops = await expect_sequence(env, [word(OP_LOOPS, 1), word(OP_CLOSE), word(OP_LOOPS, 1), word(OP_STEER)],
+                                [0, 0, 1, 1], ERR_CLOSED | (OP_STEER << 4) | (chan << 8))
+    check(ops == [CHAN_LOOPS_ON, CHAN_CLOSE], f"LOOPS CLOSE LOOPS STEER issued {ops}")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_secondary_index_range(dut):
+    env = Env(dut)
+    await env.start()
+    await stage_channel(env)
+    await command(env, OP_OPEN, 30)
+
+    for sec in (20, 21, 31):
+        await env.write(CH_COH, (sec << 4) | (1 << 9))
+        await expect_reject(env, OP_STEER, 30, ERR_ARGUMENT)
+    await env.write(CH_COH, 6 | (1 << 3) | (20 << 4) | (1 << 9))
+    await expect_reject(env, OP_STEER, 30, ERR_ARGUMENT)
+
+    # the index is only checked when its valid bit is set
+    for coh in ((19 << 4) | (1 << 9), 25 << 4, 31 << 4):
+        env.cmd_log.clear()
+        await env.write(CH_COH, coh)
+        await command(env, OP_STEER, 30)
+        await ClockCycles(dut.clk, 2)
+        update = UPDATE.unpack(CHAN_CMD.unpack(env.cmd_log[-1][1])["update"])
+        valid = (coh >> 9) & 1
+        check(update["sec_valid"] == valid and (not valid or update["sec_phase"] == 19),
+              f"STEER with CH_COH 0x{coh:03x} gave {update}")
+    check(await env.read(STATUS) == 0, "no command error for accepted steers")

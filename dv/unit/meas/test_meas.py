@@ -33,15 +33,16 @@ SNAP_FIELDS = [
     ("loop_mode", 1),
 ]
 SNAP_WR_BITS = 1 + 4 + sum(w for _, w in SNAP_FIELDS)
+# loop_status_t from its top bit down, cn0 in the low bits as in LOOP_STATUS
 STATUS_FIELDS = [
-    ("cn0", 16),
-    ("phase_lock", 1),
-    ("code_lock", 1),
-    ("bit_sync", 1),
-    ("sec_sync", 1),
-    ("fll_on", 1),
-    ("bit_phase", 5),
     ("rsvd", 6),
+    ("bit_phase", 5),
+    ("fll_on", 1),
+    ("sec_sync", 1),
+    ("bit_sync", 1),
+    ("code_lock", 1),
+    ("phase_lock", 1),
+    ("cn0", 16),
 ]
 
 
@@ -588,3 +589,38 @@ async def input_marks(dut):
     assert all(rec["first"] and rec["last"] and rec["count"] == 1 for _, rec in trace.mark_records)
     assert trace.counters["mark_count"] == len(mark_cycles)
     assert trace.counters["mark_lost"] == lost
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def open_during_set(dut):
+    sc = Scenario(208, 9000)
+    sc.regular_strobes(10, spacing=(9, 9, 11))
+    sc.latency = [0, 8, 3, 5]
+
+    # restarting on even samples, so their first snapshot belongs to the next sample
+    late = {0, 8, 17, 22, 35}
+    everyone = set(range(NUM_CHANNELS))
+    sc.enabled = lambda sample: everyone - late if sample % 2 == 0 else everyone
+    sc.cmds[3] = (1, {"period": 1, "start": 0})
+    rng = random.Random(2081)
+    stalls = {k for k in range(sc.cycles) if rng.random() < 0.3}
+    sc.ready = lambda k: int(k not in stalls)
+    await reset(dut)
+    trace = await run(dut, sc)
+    check_run(dut, sc, trace)
+
+    sample_of = {k: i for i, k in enumerate(sc.strobes)}
+    parities = set()
+    for s in trace.sets:
+        sample = sample_of[s["tic"]["strobe"]]
+        parities.add(sample % 2)
+        chans = [(r["beats"][0] >> 4) & 0x3F for r in s["records"][1:]]
+        mask = s["records"][0]["beats"][3]
+        if sample % 2 == 0:
+            assert not late & set(chans), f"TIC {s['tic']['index']}: records for {sorted(late & set(chans))}"
+            assert all(not (mask >> ch) & 1 for ch in late), f"TIC {s['tic']['index']}: mask {mask:#x}"
+            assert len(s["records"]) == 1 + NUM_CHANNELS - len(late)
+        else:
+            assert len(s["records"]) == 1 + NUM_CHANNELS
+    assert parities == {0, 1}, f"sets only on sample parity {parities}"
+    assert trace.counters["tic_skipped"] > 0
