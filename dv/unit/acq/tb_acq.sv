@@ -1,0 +1,111 @@
+module tb_acq #(
+    parameter int unsigned AcqCorrelators = 256,
+    parameter int unsigned Depth = 262144
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         load_i,
+    input  logic         play_i,
+    input  logic         start_i,
+    input  logic         abort_i,
+    input  logic [ 92:0] cfg_i,
+    output logic [ 98:0] status_o,
+    output logic         done_o,
+    output logic         rec_valid_o,
+    input  logic         rec_ready_i,
+    output logic [521:0] rec_o,
+    output logic [ 63:0] rx_time_o,
+    input  logic         trk_valid_i,
+    input  logic [ 11:0] trk_bin_i,
+    input  logic [ 31:0] trk_value_i,
+    input  logic         trk_start_i,
+    input  logic         trk_final_i,
+    output logic         trk_busy_o,
+    output logic         trk_result_o,
+    output logic [ 11:0] trk_peak_bin_o,
+    output logic [ 31:0] trk_peak_o,
+    output logic [ 11:0] trk_second_bin_o,
+    output logic [ 31:0] trk_second_o,
+    output logic [ 31:0] trk_mean_o
+);
+
+  import cph_pkg::*;
+
+  logic [23:0] samples[Depth];
+  string sample_file;
+  sample_bus_t bus_q;
+  logic [3:0] gap_q;
+  rx_time_t count_q;
+  logic armed = 1'b0;
+  logic rst_n;
+
+  // keep the design in reset through the time-zero evaluation of random state
+  always @(negedge clk_i) armed <= 1'b1;
+  assign rst_n = rst_ni && armed;
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      if (!$value$plusargs("samples=%s", sample_file)) begin
+        $fatal(1, "no +samples file given");
+      end
+      $readmemh(sample_file, samples);
+    end
+  end
+
+  // one sample every nine cycles, valid in the cycle after the strobe
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_q   <= '0;
+      gap_q   <= '0;
+      count_q <= '0;
+    end else begin
+      bus_q.valid <= 1'b0;
+      if (play_i) begin
+        gap_q <= (gap_q == 4'd8) ? '0 : gap_q + 1'b1;
+        if (gap_q == 4'd8) begin
+          bus_q.valid <= 1'b1;
+          bus_q.rx_time <= count_q;
+          bus_q.sample <= samples[count_q[$clog2(Depth)-1:0]];
+          count_q <= count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rx_time_o = count_q;
+
+  cph_acq #(
+      .AcqCorrelators(AcqCorrelators)
+  ) u_acq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .bus_i      (bus_q),
+      .start_i    (start_i),
+      .abort_i    (abort_i),
+      .cfg_i      (acq_cfg_t'(cfg_i)),
+      .status_o   (status_o),
+      .done_o     (done_o),
+      .rec_valid_o(rec_valid_o),
+      .rec_ready_i(rec_ready_i),
+      .rec_o      (rec_o)
+  );
+
+  cph_acq_tracker u_tracker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .flush_i       (1'b0),
+      .valid_i       (trk_valid_i),
+      .bin_i         (trk_bin_i),
+      .value_i       (trk_value_i),
+      .start_i       (trk_start_i),
+      .final_i       (trk_final_i),
+      .busy_o        (trk_busy_o),
+      .result_valid_o(trk_result_o),
+      .peak_bin_o    (trk_peak_bin_o),
+      .peak_o        (trk_peak_o),
+      .second_bin_o  (trk_second_bin_o),
+      .second_o      (trk_second_o),
+      .mean_o        (trk_mean_o)
+  );
+
+endmodule
