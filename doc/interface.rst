@@ -130,8 +130,11 @@ are loaded by OPEN.
 State bit *k*-1 of every register is stage *k*. C/A and L5 registers are in Fibonacci form: the
 output is the last stage, stage 1 takes the XOR of the tap stages, and stage *k*\ +1 takes stage *k*.
 The L2C register is in modular form: the output is stage 27, the next stage 1 is stage 27, and the
-next stage *k*\ +1 is stage *k* XOR stage 27 for *k* in {3, 4, 5, 6, 9, 11, 13, 16, 19, 21, 24} and stage
-*k* otherwise. The first chip of a code is the output of the initial state.
+next stage *k*\ +1 is stage *k* XOR stage 27 for *k* in {3, 6, 8, 11, 14, 16, 18, 21, 22, 23, 24} and stage
+*k* otherwise. These are the exponents of the polynomial below taken as 27 - *e*, which is the tap
+order that reproduces the published CM and CL end states. The first chip of a code is the output of
+the initial state. The published octal L2C states list stage 1 in the leftmost digit, so firmware
+reverses their 27 bits before writing them.
 
 .. list-table::
    :header-rows: 1
@@ -178,7 +181,10 @@ of the CM period, even positions carry CM chip *m*/2 and odd positions carry the
 register whose chip is next is stepped and the other holds its state. The 1023-chip epoch divides the
 20 ms CM period exactly, and because 1023 is odd the CM and CL alternation runs on across epochs.
 Firmware loads ``SHORT_LEN`` = 10230 and ``CODE_LEN`` = 767250 for L2C, and ``SHORT_LEN`` = 8190 and
-``CODE_LEN`` = 10230 for L5. Shorter lengths are legal and are used by the tests to reach the reloads.
+``CODE_LEN`` = 10230 for L5. XA reloads once per code period, at chip ``SHORT_LEN`` of the period.
+Shorter lengths are legal and are used by the tests to reach the reloads. Lengths must be at least 1.
+The chip index of a channel (status, snapshots) is the prompt chip within the epoch, for L2C the
+composite chip from 0 to 1022.
 
 A code bit *b* gives the replica value +1 for *b* = 0 and -1 for *b* = 1. The secondary code is applied
 by XOR with bit *j* of ``NH_DATA`` or ``NH_PILOT``, where *j* (0 to 19) is the channel's secondary index.

@@ -23,8 +23,8 @@ module cph_code_step
   localparam int unsigned Sr3Width = 13;
 
   // L2C modular taps, split at the SR1/SR2 boundary
-  localparam logic [Sr1Width-1:0] L2cMask1 = 14'b10_1010_0111_1000;
-  localparam logic [Sr2Width-1:0] L2cMask2 = 13'b0_0100_1010_0100;
+  localparam logic [Sr1Width-1:0] L2cMask1 = 14'b00_1001_0100_1000;
+  localparam logic [Sr2Width-1:0] L2cMask2 = 13'b0_0111_1001_0101;
 
   logic ca_mode;
   logic l2c_mode;

@@ -9,7 +9,7 @@ G1_TAPS = (3, 10)
 G2_TAPS = (2, 3, 6, 8, 9, 10)
 XA_TAPS = (9, 10, 12, 13)
 XB_TAPS = (1, 3, 4, 6, 7, 8, 12, 13)
-L2C_TAPS = (3, 4, 5, 6, 9, 11, 13, 16, 19, 21, 24)
+L2C_TAPS = (3, 6, 8, 11, 14, 16, 18, 21, 22, 23, 24)
 
 # C/A phase taps and G2 delays from Navstar GPS Space Segment/Navigation User Segment
 # Interfaces, Table 3-Ia

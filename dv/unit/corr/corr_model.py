@@ -102,7 +102,7 @@ def fibonacci(init, stages, taps, count):
     return out
 
 
-L2C_TAPS = sum(1 << k for k in (3, 4, 5, 6, 9, 11, 13, 16, 19, 21, 24))
+L2C_TAPS = sum(1 << k for k in (3, 6, 8, 11, 14, 16, 18, 21, 22, 23, 24))
 
 
 def galois27(init, count):
