@@ -1,0 +1,235 @@
+"""Loop configuration words for the LOOPS command (loop_cfg_t)."""
+
+import functools
+import math
+
+import numpy as np
+
+SAMPLE_RATE = 40.0e6
+EPOCH_SAMPLES = 40000
+
+SIG_CA = 0
+SIG_L2C = 1
+SIG_L5 = 2
+
+CHIP_RATE = {SIG_CA: 1.023e6, SIG_L2C: 1.023e6, SIG_L5: 10.23e6}
+CARRIER = {SIG_CA: 1575.42e6, SIG_L2C: 1227.60e6, SIG_L5: 1176.45e6}
+
+COH_CODES = {1: 0, 2: 1, 4: 2, 5: 3, 10: 4, 20: 5}
+
+# fractional bits, as in cph_loop_pkg
+PHASE_FRAC = 14
+DLL_FRAC = 13
+FREQ_FRAC = 8
+ACC_FRAC = 16
+FLL_FRAC = 16
+AID_SHIFT = 6
+
+# Kaplan third-order PLL and second-order FLL shapes
+PLL_A3 = 1.1
+PLL_B3 = 2.4
+PLL_W0_PER_BN = 1.0 / 0.7845
+FLL_A2 = 1.414
+FLL_W0_PER_BN = 1.0 / 0.53
+
+
+def encode(value):
+    """Signed 16-bit mantissa in [15:0], right shift in [20:16]."""
+    if value == 0:
+        return 0
+    shift = 0
+    while shift < 31 and abs(round(value * 2 ** (shift + 1))) <= 32767:
+        shift += 1
+    mant = int(round(value * 2 ** shift))
+    if abs(mant) > 32767:
+        raise ValueError(f"coefficient {value} out of range")
+    return (shift << 16) | (mant & 0xFFFF)
+
+
+def decode(word):
+    mant = word & 0xFFFF
+    if mant & 0x8000:
+        mant -= 0x10000
+    return mant / 2 ** ((word >> 16) & 0x1F)
+
+
+def loop_response(filt, length):
+    """Impulse response from discriminator noise to the interval-average
+    NCO phase. filt(e) returns the output for this update; the output is in
+    effect two intervals later, and the NCO phase is averaged over each
+    interval."""
+    freq = np.zeros(length + 3)
+    phase = 0.0
+    h = np.zeros(length)
+    for k in range(length):
+        avg = phase + freq[k] / 2
+        h[k] = avg
+        err = (1.0 if k == 0 else 0.0) - avg
+        freq[k + 2] = filt(err)
+        phase += freq[k]
+    return -h
+
+
+def noise_bandwidth(filt_factory, period, length):
+    h = loop_response(filt_factory(), length)
+    return float(np.sum(h * h)) / (2.0 * period)
+
+
+def pll_filter(c0, c1, c2):
+    state = {"acc": 0.0, "freq": 0.0}
+
+    def step(err):
+        state["acc"] += c0 * err
+        state["freq"] += state["acc"] + c1 * err
+        return state["freq"] + c2 * err
+
+    return step
+
+
+def dll_filter(c5):
+    return lambda err: c5 * err
+
+
+def fll_bandwidth(f3, f4, period, length):
+    """Noise bandwidth of the FLL alone, from frequency-discriminator noise
+    to the NCO frequency, with the same delay. The discriminator sees the
+    mean frequency of two successive intervals."""
+    out = np.zeros(length + 3)
+    acc = 0.0
+    freq = 0.0
+    h = np.zeros(length)
+    for k in range(length):
+        seen = (out[k] + out[k - 1]) / 2 if k else out[k] / 2
+        h[k] = seen
+        err = (1.0 if k == 0 else 0.0) - seen
+        acc += f3 * err
+        freq += acc + f4 * err
+        out[k + 2] = freq
+    return float(np.sum(h * h)) / (2.0 * period)
+
+
+def solve(target, realized, lo=1e-3, hi=4.0):
+    """Scale factor on w0 at which the realized bandwidth equals target."""
+    for _ in range(40):
+        mid = math.sqrt(lo * hi)
+        if realized(mid) < target:
+            lo = mid
+        else:
+            hi = mid
+    return math.sqrt(lo * hi)
+
+
+def pll_gains(bn, period, scale=1.0):
+    w0 = bn * PLL_W0_PER_BN * scale
+    return (w0 * period) ** 3, PLL_A3 * (w0 * period) ** 2, PLL_B3 * w0 * period
+
+
+def fll_gains(bn, period, scale=1.0):
+    w0 = bn * FLL_W0_PER_BN * scale
+    return (w0 * period) ** 2, FLL_A2 * w0 * period
+
+
+@functools.lru_cache(maxsize=64)
+def design(pll_bn, fll_bn, dll_bn, coh_ms, spacing=1.0):
+    """Gains in cycles (carrier) and chips (code) per interval, solved so
+    that the realized noise bandwidth of the delayed z-domain loop is the
+    requested one."""
+    period = coh_ms * 1e-3
+    length = int(1000 + 10.0 / (dll_bn * period))
+
+    def pll_bw(scale):
+        c0, c1, c2 = pll_gains(pll_bn, period, scale)
+        return noise_bandwidth(lambda: pll_filter(c0, c1, c2), period, 4000)
+
+    pll_scale = solve(pll_bn, pll_bw)
+    c0, c1, c2 = pll_gains(pll_bn, period, pll_scale)
+
+    f3 = f4 = 0.0
+    if fll_bn:
+        fll_scale = solve(fll_bn, lambda s: fll_bandwidth(*fll_gains(fll_bn, period, s), period, 4000))
+        f3, f4 = fll_gains(fll_bn, period, fll_scale)
+
+    def dll_bw(scale):
+        return noise_bandwidth(lambda: dll_filter(4.0 * dll_bn * period * scale), period, length)
+
+    dll_scale = solve(dll_bn, dll_bw)
+    c5 = 4.0 * dll_bn * period * dll_scale
+    return {"pll": (c0, c1, c2), "fll": (f3, f4), "dll": c5, "period": period,
+            "spacing": spacing}
+
+
+def coefficients(gains, sig=SIG_CA):
+    """The eight loop_cfg_t coefficient words."""
+    period = gains["period"]
+    samples = EPOCH_SAMPLES * period / 1e-3
+    fcw_per_cycle = 2.0 ** 32 / samples
+    c0, c1, c2 = gains["pll"]
+    f3, f4 = gains["fll"]
+    half = gains["spacing"] / 2.0
+    slope = 4.0 * (1.0 - half)
+    phase_unit = 2.0 * math.pi * 2 ** PHASE_FRAC
+    words = [
+        encode(c0 * fcw_per_cycle * 2 ** ACC_FRAC / phase_unit),
+        encode(c1 * fcw_per_cycle * 2 ** FREQ_FRAC / phase_unit),
+        encode(c2 * fcw_per_cycle * 2 ** FREQ_FRAC / phase_unit),
+        encode(f3 * fcw_per_cycle * 2 ** ACC_FRAC / 2 ** FLL_FRAC),
+        encode(f4 * fcw_per_cycle * 2 ** FREQ_FRAC / 2 ** FLL_FRAC),
+        encode(gains["dll"] * fcw_per_cycle * 2 ** FREQ_FRAC / (slope * 2 ** DLL_FRAC)),
+        encode(CHIP_RATE[sig] / CARRIER[sig] * 2 ** (FREQ_FRAC + AID_SHIFT)),
+        int(round(CHIP_RATE[sig] / SAMPLE_RATE * 2 ** 32)) & 0xFFFFFFFF,
+    ]
+    return words
+
+
+def ctrl_word(enable=True, sig=SIG_CA, keep_fll=False, sync=False, coh_ms=1, sum_shift=None,
+              block_shift=7, smooth_shift=6, lock_cn0=28):
+    if sum_shift is None:
+        sum_shift = 1 + math.ceil(math.log2(coh_ms))
+    return ((1 if enable else 0)
+            | (sig & 3) << 1
+            | (1 if keep_fll else 0) << 3
+            | (1 if sync else 0) << 4
+            | COH_CODES[coh_ms] << 5
+            | (sum_shift & 0xF) << 8
+            | (block_shift & 0xF) << 12
+            | (smooth_shift & 0xF) << 16
+            | (lock_cn0 & 0xFF) << 24)
+
+
+def loops(pll_bn, fll_bn, dll_bn, coh_ms=1, sig=SIG_CA, spacing=1.0, **ctrl):
+    """(ctrl, [coef0..coef7]) for cph.loops(ch, pll_bn, fll_bn, dll_bn, coh_ms)."""
+    gains = design(pll_bn, fll_bn, dll_bn, coh_ms, spacing)
+    return ctrl_word(sig=sig, coh_ms=coh_ms, **ctrl), coefficients(gains, sig)
+
+
+def pack_cfg(ctrl, coefs):
+    """loop_cfg_t as one integer: ctrl in the top word, coef[7] next, coef[0] lowest."""
+    value = ctrl & 0xFFFFFFFF
+    for k in reversed(range(8)):
+        value = (value << 32) | (coefs[k] & 0xFFFFFFFF)
+    return value
+
+
+def realized(ctrl, coefs, coh_ms=1, spacing=1.0):
+    """Noise bandwidths of the quantized coefficient words (PLL, FLL, DLL)."""
+    period = coh_ms * 1e-3
+    samples = EPOCH_SAMPLES * coh_ms
+    fcw_per_cycle = 2.0 ** 32 / samples
+    phase_unit = 2.0 * math.pi * 2 ** PHASE_FRAC
+    c0 = decode(coefs[0]) * phase_unit / (fcw_per_cycle * 2 ** ACC_FRAC)
+    c1 = decode(coefs[1]) * phase_unit / (fcw_per_cycle * 2 ** FREQ_FRAC)
+    c2 = decode(coefs[2]) * phase_unit / (fcw_per_cycle * 2 ** FREQ_FRAC)
+    f3 = decode(coefs[3]) * 2 ** FLL_FRAC / (fcw_per_cycle * 2 ** ACC_FRAC)
+    f4 = decode(coefs[4]) * 2 ** FLL_FRAC / (fcw_per_cycle * 2 ** FREQ_FRAC)
+    slope = 4.0 * (1.0 - spacing / 2.0)
+    c5 = decode(coefs[5]) * slope * 2 ** DLL_FRAC / (fcw_per_cycle * 2 ** FREQ_FRAC)
+    pll = noise_bandwidth(lambda: pll_filter(c0, c1, c2), period, 4000)
+    fll = fll_bandwidth(f3, f4, period, 4000) if f3 else 0.0
+    dll = noise_bandwidth(lambda: dll_filter(c5), period, int(1000 + 10.0 / (max(c5, 1e-6))))
+    return pll, fll, dll
+
+
+if __name__ == "__main__":
+    ctrl, coefs = loops(15.0, 5.0, 1.0, 1)
+    print(hex(ctrl), [hex(c) for c in coefs])
+    print(realized(ctrl, coefs))
