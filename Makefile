@@ -160,12 +160,15 @@ SBY_JOBS := $(patsubst $(ROOT)/%.sby,%,$(abspath $(SBY_FILES)))
 formal: $(addprefix run-sby-,$(subst /,~,$(SBY_JOBS)))
 	@test -n "$(strip $(SBY_JOBS))" || { echo "formal: no formal/*/*.sby file"; exit 1; }
 	@status=0; for job in $(SBY_JOBS); do \
+	  found=0; \
 	  for dir in $(BUILD_DIR)/$$job $(BUILD_DIR)/$${job}_*; do \
-	    [ -d $$dir ] || continue; \
+	    [ -f $$dir/status ] || continue; \
+	    found=1; \
 	    result=$$(head -1 $$dir/status 2>/dev/null || true); \
 	    printf '%-48s %s\n' "$${dir#$(BUILD_DIR)/}" "$${result:-no status}"; \
 	    case "$$result" in PASS*) ;; *) status=1;; esac; \
 	  done; \
+	  [ $$found = 1 ] || { echo "$$job: no task status"; status=1; }; \
 	  rc=$$(cat $(BUILD_DIR)/$$job.rc); \
 	  [ "$$rc" = 0 ] || { echo "$$job: sby exit $$rc (log $(BUILD_DIR)/$$job.log)"; status=1; }; \
 	done; exit $$status
@@ -183,6 +186,29 @@ MUTANT_JOBS ?= $(JOBS)
 
 mutants:
 	@$(ROOT)/dv/mutants/run.sh -j $(MUTANT_JOBS)
+
+# coverage
+
+COV_DIR ?= $(ROOT)/build/cov
+
+.PHONY: coverage
+
+coverage: $(addprefix cov-test-,$(notdir $(TEST_DIRS)))
+	@test -n "$(strip $(TEST_DIRS))" || { echo "coverage: no test directory under dv/unit or dv/top"; exit 1; }
+	@python3 $(ROOT)/dv/cov/report.py --root $(ROOT) --out $(COV_DIR) \
+	  $(addprefix $(COV_DIR)/test/,$(notdir $(TEST_DIRS)))
+
+define cov_rule
+cov-test-$(notdir $(1)):
+	@rm -rf $(COV_DIR)/test/$(notdir $(1))
+	@mkdir -p $(COV_DIR)/test/$(notdir $(1))
+	@echo "coverage $(notdir $(1)): started"
+	+@rc=0; NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 $(MAKE) --no-print-directory -C $(1) COVERAGE=1 \
+	    BUILD_DIR=$(COV_DIR)/test/$(notdir $(1)) > $(COV_DIR)/test/$(notdir $(1)).log 2>&1 || rc=$$$$?; \
+	  echo $$$$rc > $(COV_DIR)/test/$(notdir $(1)).rc; \
+	  echo "coverage $(notdir $(1)): finished, exit $$$$rc"
+endef
+$(foreach dir,$(TEST_DIRS),$(eval $(call cov_rule,$(dir))))
 
 # synthesis and layout
 

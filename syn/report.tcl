@@ -26,10 +26,19 @@ if { $stage == "route" } {
   }
 }
 
+# The released reset fans out to every flop and is buffered only at placement, so paths that
+# start at the reset synchronizer are left out before placement.
+set starts [all_inputs]
+foreach reg [all_registers] {
+  if { $stage == "route" || ![string match u_rst_sync* [get_full_name $reg]] } {
+    lappend starts $reg
+  }
+}
+
 foreach name $::env(CORNERS) {
-  set paths [find_timing_paths -path_delay max -to $ends -corner $name -group_path_count 1]
+  set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $name -group_path_count 1]
   set slack [sta::format_time [[lindex $paths 0] slack] 1]
-  report_checks -path_delay max -to $ends -corner $name
+  report_checks -path_delay max -from $starts -to $ends -corner $name
   if { $stage == "route" } {
     set hold_paths [find_timing_paths -path_delay min -corner $name -group_path_count 1]
     set hold [sta::format_time [[lindex $hold_paths 0] slack] 1]
