@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. Each fault below was shown with a concrete case and the plan was changed. A second reading of
 the plan and the requirements found the cases R1 to R5. The last column names the test or run that
-covers each row. Test names are ``directory::test``.
+covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>`` or
+``dv/top`` (``top``).
 
 .. list-table::
    :header-rows: 1
@@ -19,94 +20,94 @@ covers each row. Test names are ``directory::test``.
      - OPEN set no FCW, so after reset the code FCW stayed zero, no epoch came and a STEER never landed. A re-opened channel kept the old satellite's rates.
      - high
      - OPEN loads the initial carrier and code FCWs and clears the pending update. CLOSE clears it too.
-     - COVER_DR1
+     - ``top::test_ca_one_channel``, ``top::test_reopen_other_signal``, ``corr::test_reopen_while_running``
    * - DR2
      - Loops off, STEER and loops on while an old dump was still in the loops. The stale loop update replaced the STEER and its state write-back undid LOOPS. A STEER between the pipeline's sampling and its write-back was erased.
      - high
      - Per-channel generation carried with posts and mailbox entries, stale loop work discarded, a loop post never replaces a host post, and the pending register is sampled and cleared in one cycle so a new post always survives.
-     - COVER_DR2
+     - ``corr::test_loop_posts``, ``corr::test_steer_at_epoch_edge``, ``top::test_steer_at_epoch``, ``loop::test_stale_generation``, ``loop::test_off_steer_on``
    * - DR3
      - L5 STEER with a slew of 412.75 chips. The fraction carried in a visit that had already stepped and the code landed one chip short.
      - high
      - The carry or borrow of the fraction add goes into the whole-chip count.
-     - COVER_DR3
+     - ``top::test_slews_every_signal``, ``corr::test_slew_adds_to_outstanding``, ``make formal`` (``formal/code``)
    * - DR4
      - A delay done as an advance modulo the 1 ms code. On L2C the CL code ended a whole CM period away, on C/A and L5 the epoch count and NH index ended one period ahead.
      - high
      - Signed slew. A delay suppresses steps on carry samples.
-     - COVER_DR4
+     - ``top::test_slews_every_signal``, ``corr::test_slew_adds_to_outstanding``
    * - DR5
      - SLVERR on record 10 of a 37-record TIC set with four bursts outstanding. The set was half visible, later records were uncounted and the PPS stopped.
      - high
      - The write index passes a TIC set only on its last OKAY. On error the writer drains, counts the failing and later records, drops the rest of the set and stops until firmware restarts it. PPS and TIC schedule do not depend on the record path.
-     - COVER_DR5
+     - ``top::test_error_in_tic_set``, ``host::test_error_in_tic_set``, ``host::test_tic_set_dropped_whole``
    * - DR6
      - L2C prompt on a CL chip with 1-chip spacing. A per-component history made the data late replica the previous CM chip.
      - high
      - Composite-chip history tagged CM or CL, replicas -1, 0 and +1.
-     - COVER_DR6
+     - ``top::test_all_channels_mixed``, ``corr::test_spacing_boundaries``, ``code::test_all_modes_long``
    * - DR7
      - Channel steered to +1,500 Hz, then LOOPS. The loop started from zero integrators and lost lock at handover.
      - high
      - Mailbox entries carry the FCWs and the first dump after LOOPS seeds the integrators.
-     - COVER_DR7
+     - ``loop::test_seed_from_next``
    * - DR8
      - L2C with 20 ms epochs and one epoch of delay gave BnT = 0.3 and the third-order PLL diverged.
      - high
      - The L2C epoch is every 1023 composite chips (1 ms).
-     - COVER_DR8
+     - ``code::test_all_modes_long``, ``top::test_l2c_cl_wrap_on_cm_epoch``
    * - DR9
      - A DLL envelope normalized by \|E\|+\|L\| lost half its slope at 35 dB-Hz and the jitter fell 27 to 32% below theory.
      - high
      - Early-minus-late power normalized by a smoothed, noise-corrected prompt power.
-     - COVER_DR9
+     - ``loop::test_jitter_ca``, ``loop::test_jitter_l5``
    * - DR10
      - L5 pilot PLL with a four-quadrant arctangent and continuous-time coefficients gave 22% above theory at 35 dB-Hz.
      - high
      - Linear discriminators normalized by an amplitude estimate and a z-domain coefficient mapping that includes the one-epoch delay.
-     - COVER_DR10
+     - ``loop::test_jitter_ca``, ``loop::test_jitter_l5``
    * - DR11
      - 1,600 seeded 42 dB-Hz searches. The nearest cell won only 73 to 78% of the time.
      - medium
      - A detection is correct within one code bin, after the decimator delay, and one Doppler bin of the truth.
-     - COVER_DR11
+     - ``acq::test_detection_rate``
    * - DR12
      - 1.44 M cycles of capture plus 5.376 M of passes is over 5.5 M.
      - medium
      - The 5.5 M figure is the search of one PRN on a captured snapshot. Capture is reported apart.
-     - COVER_DR12
+     - ``acq::test_full_search``
    * - DR13
      - Second-peak tracker with cells 9, 10 and 11 at bins 7, 10 and 12 and a four-bin exclusion. A two-register tracker dropped the 9.
      - medium
      - A tracker that is exact for every order of arrival, including the circular wrap.
-     - COVER_DR13
+     - ``acq::test_tracker``
    * - DR14
      - A dump mailbox of about 4,300 bits per engine, over the 4,096-bit limit for flop arrays.
      - low
      - The mailbox is split into a sums array and a header array.
-     - COVER_DR14
+     - ``make elab``, ``make synth`` (the flow refuses a memory over 4,096 bits)
    * - R1
      - An L5 channel handed to the loops with unknown NH20 phase. The pilot prompt flips with NH20, the mean gain of a pure PLL discriminator is 0.2 and the third-order loop is unstable, so NH20 sync never comes.
      - high
      - Costas PLL and FLL discriminators on the pilot until secondary sync, then the pure PLL.
-     - COVER_R1
+     - ``loop::test_nh_sync``
    * - R2
      - A closed channel's snapshot bank still held an earlier satellite's values. OPEN landed during the TIC set and the channel got a record of old values under the new TIC.
      - high
      - A capture mask, cleared at each TIC and frozen after the last slot, gives the set size and its records.
-     - COVER_R2
+     - ``meas::capture_mask_missing_slots``, ``meas::open_during_set``
    * - R3
      - STEER then LOOPS before the epoch. The mailbox entry held the FCWs of the finished interval, so the loop seeded from the old Doppler and jumped back 500 Hz.
      - high
      - The entry also carries the FCWs in effect from the epoch sample, after the update applied there, and the loops seed from those.
-     - COVER_R3
+     - ``corr::test_mailbox_fcws_at_handover``, ``loop::test_seed_from_next``
    * - R4
      - A dump overwrote the mailbox entry while its record was on the bus, and the record mixed two intervals.
      - high
      - The writer copies the whole entry into its buffer and clears the record flag in the same cycle, before the burst is issued.
-     - COVER_R4
+     - ``host::test_record_copied_at_take``, ``corr::test_take_racing_dump``
    * - R5
      - A carrier-only STEER during a 20,000-chip L2C slew. Loading the update's slew replaced the outstanding count and the code stopped 15,000 chips short.
      - high
      - An applied slew is added to the outstanding count, so a slew of zero leaves it unchanged.
-     - COVER_R5
+     - ``corr::test_slew_adds_to_outstanding``

@@ -437,11 +437,11 @@ module cph_host_regs
   logic unused;
   assign unused = ^{hist_offset[10:9], hist_offset[1:0], window_loop.rsvd};
 
-  // The read data, the error and the command check have no reset, so an
-  // access whose setup phase falls in reset still captures reset values and
-  // completes in the first cycle after reset.
+  // The response registers have no reset, so an access whose setup phase falls in reset still
+  // captures its response and completes in the first cycle after reset. pslverr comes from a flop
+  // to keep the port-to-port path short.
   logic     [31:0] rdata_q;
-  logic            error_q;
+  logic            pslverr_q;
   cmd_err_e        check_q;
   field_e          field_q;
   logic            hist_read_q;
@@ -452,8 +452,11 @@ module cph_host_regs
       check_q     <= cmd_check;
       field_q     <= pwrite_i ? FieldNone : window_field;
       hist_read_q <= !pwrite_i && hist_hit;
-      error_q     <= !read_mapped || (pwrite_i && (addr == RegCmd) && (cmd_check != ErrNone));
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pslverr_q <= capture && (!read_mapped || (pwrite_i && (addr == RegCmd) && (cmd_check != ErrNone)));
   end
 
   // access phase data
@@ -487,7 +490,7 @@ module cph_host_regs
     prdata_o = hist_read_q ? hist_count_i : window_data;
   end
 
-  assign pslverr_o = access_done && error_q;
+  assign pslverr_o = pslverr_q;
 
   // register writes
   logic cmd_accept;
