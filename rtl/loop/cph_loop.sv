@@ -1,0 +1,277 @@
+`include "cph_assert.svh"
+
+module cph_loop #(
+    parameter  int unsigned NumEngines  = cph_pkg::MaxEngines,
+    localparam int unsigned NumChannels = NumEngines * cph_pkg::NumSlots
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                  [ NumEngines-1:0] dump_valid_i,
+    input  cph_pkg::slot_t        [ NumEngines-1:0] dump_slot_i,
+    output cph_pkg::chan_t                          take_sel_o,
+    output logic                                    take_o,
+    input  cph_pkg::mbox_entry_t                    entry_i,
+    input  cph_pkg::gen_t         [NumChannels-1:0] gen_i,
+    input  logic                                    cfg_valid_i,
+    input  cph_pkg::chan_t                          cfg_chan_i,
+    input  cph_pkg::loop_cfg_t                      cfg_i,
+    output cph_pkg::loop_post_t                     post_o,
+    output cph_pkg::loop_status_t [NumChannels-1:0] status_o
+);
+
+  import cph_pkg::*;
+  import cph_loop_pkg::*;
+
+  localparam int unsigned AddrWidth = $clog2(NumChannels);
+
+  typedef enum logic [2:0] {
+    LoopIdle,
+    LoopTake,
+    LoopStart,
+    LoopRun,
+    LoopCommit
+  } loop_state_e;
+
+  loop_state_e state_q;
+  chan_t chan_q;
+  logic abort_q;
+  logic [NumChannels-1:0] mode_q;
+  logic [NumChannels-1:0] seed_q;
+  loop_status_t [NumChannels-1:0] status_q;
+
+  // captured dump
+  cplx_t early_q;
+  cplx_t prompt_q;
+  cplx_t late_q;
+  logic [31:0] epoch_q;
+  logic [31:0] carr_fcw_next_q;
+  logic [31:0] code_fcw_next_q;
+  gen_t gen_q;
+  logic applied_q;
+  logic from_loop_q;
+  logic seed_run_q;
+
+  // dump intake
+  logic fifo_empty;
+  chan_t fifo_head;
+  logic fifo_pop;
+
+  cph_loop_intake #(
+      .NumEngines(NumEngines)
+  ) u_intake (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (dump_valid_i),
+      .slot_i (dump_slot_i),
+      .pop_i  (fifo_pop),
+      .empty_o(fifo_empty),
+      .head_o (fifo_head)
+  );
+
+  assign fifo_pop = (state_q == LoopIdle) && !fifo_empty;
+
+  // configuration and state RAMs
+  loop_cfg_t cfg_rdata;
+  loop_state_t state_rdata;
+  loop_state_t state_wdata;
+  logic state_en;
+  logic state_we;
+  logic [AddrWidth-1:0] state_addr;
+  logic commit;
+
+  cph_ram_1r1w #(
+      .Width($bits(loop_cfg_t)),
+      .Depth(NumChannels)
+  ) u_cfg_ram (
+      .clk_i(clk_i),
+      .re_i(fifo_pop),
+      .raddr_i(AddrWidth'(fifo_head)),
+      .rdata_o(cfg_rdata),
+      .we_i(cfg_valid_i && cfg_i.ctrl[CtrlEnable]),
+      .waddr_i(AddrWidth'(cfg_chan_i)),
+      .wdata_i(cfg_i)
+  );
+
+  assign state_en   = fifo_pop || commit;
+  assign state_we   = commit;
+  assign state_addr = commit ? AddrWidth'(chan_q) : AddrWidth'(fifo_head);
+
+  cph_ram_sp #(
+      .Width($bits(loop_state_t)),
+      .Depth(NumChannels)
+  ) u_state_ram (
+      .clk_i(clk_i),
+      .en_i(state_en),
+      .we_i(state_we),
+      .addr_i(state_addr),
+      .wdata_i(state_wdata),
+      .rdata_o(state_rdata)
+  );
+
+  // core
+  logic core_start;
+  logic core_busy;
+  logic core_done;
+  logic [31:0] core_carr_fcw;
+  logic [31:0] core_code_fcw;
+  logic core_coh_valid;
+  coh_e core_coh;
+  logic core_sec_valid;
+  sec_t core_sec_phase;
+
+  assign core_start = (state_q == LoopStart);
+
+  cph_loop_core u_core (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(core_start),
+      .seed_i(seed_run_q),
+      .early_i(early_q),
+      .prompt_i(prompt_q),
+      .late_i(late_q),
+      .epoch_i(epoch_q),
+      .carr_fcw_next_i(carr_fcw_next_q),
+      .code_fcw_next_i(code_fcw_next_q),
+      .applied_i(applied_q),
+      .from_loop_i(from_loop_q),
+      .state_i(state_rdata),
+      .cfg_i(cfg_rdata),
+      .busy_o(core_busy),
+      .done_o(core_done),
+      .state_o(state_wdata),
+      .carr_fcw_o(core_carr_fcw),
+      .code_fcw_o(core_code_fcw),
+      .coh_valid_o(core_coh_valid),
+      .coh_o(core_coh),
+      .sec_valid_o(core_sec_valid),
+      .sec_phase_o(core_sec_phase)
+  );
+
+  // a LOOPS command for the channel in process cancels its result
+  logic cfg_hit;
+  assign cfg_hit = cfg_valid_i && (cfg_chan_i == chan_q);
+  assign commit = (state_q == LoopCommit) && !abort_q && !cfg_hit && mode_q[chan_q] &&
+      (gen_q == gen_i[chan_q]);
+
+  sig_e take_sig;
+  assign take_sig = sig_e'(cfg_rdata.ctrl[CtrlSigLsb+:2]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LoopIdle;
+      chan_q <= '0;
+      abort_q <= 1'b0;
+      seed_run_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        LoopIdle: begin
+          if (!fifo_empty) begin
+            state_q <= LoopTake;
+            chan_q  <= fifo_head;
+            abort_q <= 1'b0;
+          end
+        end
+        LoopTake: begin
+          state_q <= mode_q[chan_q] ? LoopStart : LoopIdle;
+          seed_run_q <= seed_q[chan_q];
+          abort_q <= cfg_hit;
+        end
+        LoopStart: begin
+          state_q <= LoopRun;
+          abort_q <= abort_q || cfg_hit;
+        end
+        LoopRun: begin
+          abort_q <= abort_q || cfg_hit;
+          if (core_done) begin
+            state_q <= LoopCommit;
+          end
+        end
+        LoopCommit: state_q <= LoopIdle;
+        default: state_q <= LoopIdle;
+      endcase
+    end
+  end
+
+  // C/A tracks the data sums, L2C and L5 the pilot sums
+  always_ff @(posedge clk_i) begin
+    if (state_q == LoopTake) begin
+      if (take_sig == SigCa) begin
+        early_q  <= entry_i.sums[SumDataEarly];
+        prompt_q <= entry_i.sums[SumDataPrompt];
+        late_q   <= entry_i.sums[SumDataLate];
+      end else begin
+        early_q  <= entry_i.sums[SumPilotEarly];
+        prompt_q <= entry_i.sums[SumPilotPrompt];
+        late_q   <= entry_i.sums[SumPilotLate];
+      end
+      epoch_q <= entry_i.hdr.epoch;
+      carr_fcw_next_q <= entry_i.hdr.carr_fcw_next;
+      code_fcw_next_q <= entry_i.hdr.code_fcw_next;
+      gen_q <= entry_i.hdr.gen;
+      applied_q <= entry_i.hdr.flags.applied;
+      from_loop_q <= entry_i.hdr.flags.loop;
+    end
+  end
+
+  assign take_sel_o = chan_q;
+  assign take_o = (state_q == LoopTake);
+
+  // channel mode, seed request and status
+  loop_status_t status_next;
+
+  always_comb begin
+    status_next = '0;
+    status_next.cn0 = state_wdata.cn0;
+    status_next.phase_lock = state_wdata.phase_lock;
+    status_next.code_lock = state_wdata.code_lock;
+    status_next.bit_sync = state_wdata.bit_sync;
+    status_next.sec_sync = state_wdata.sec_sync;
+    status_next.fll_on = state_wdata.fll_on;
+    status_next.bit_phase = state_wdata.bit_phase;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q   <= '0;
+      seed_q   <= '0;
+      status_q <= '0;
+    end else begin
+      if (commit) begin
+        seed_q[chan_q] <= 1'b0;
+        status_q[chan_q] <= status_next;
+      end
+      if (cfg_valid_i) begin
+        mode_q[cfg_chan_i]   <= cfg_i.ctrl[CtrlEnable];
+        seed_q[cfg_chan_i]   <= cfg_i.ctrl[CtrlEnable];
+        status_q[cfg_chan_i] <= '0;
+      end
+    end
+  end
+
+  assign status_o = status_q;
+
+  // post, tagged with the generation of the dump
+  always_comb begin
+    post_o = '0;
+    post_o.valid = commit;
+    post_o.chan = chan_q;
+    post_o.gen = gen_q;
+    post_o.carr_fcw = core_carr_fcw;
+    post_o.code_fcw = core_code_fcw;
+    post_o.coh_valid = core_coh_valid;
+    post_o.coh = core_coh;
+    post_o.sec_valid = core_sec_valid;
+    post_o.sec_phase = core_sec_phase;
+  end
+
+  `CPH_ASSERT(LoopChanRange, state_q != LoopIdle |-> chan_q < chan_t'(NumChannels))
+  `CPH_ASSERT(LoopCfgChanRange, cfg_valid_i |-> cfg_chan_i < chan_t'(NumChannels))
+  `CPH_ASSERT(LoopTakeOne, take_o |=> !take_o)
+  `CPH_ASSERT(LoopPostGen, post_o.valid |-> post_o.gen == gen_i[post_o.chan])
+  `CPH_ASSERT(LoopPostMode, post_o.valid |-> mode_q[post_o.chan])
+  `CPH_ASSERT(LoopCoreFree, core_start |-> !core_busy)
+  `CPH_ASSERT(LoopCoreDoneRun, core_done |-> state_q == LoopRun)
+  `CPH_ASSERT_KNOWN(LoopPostValidKnown, post_o.valid)
+  `CPH_ASSERT_KNOWN(LoopTakeKnown, take_o)
+
+endmodule

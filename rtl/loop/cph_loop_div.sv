@@ -1,0 +1,109 @@
+`include "cph_assert.svh"
+
+module cph_loop_div (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               start_i,
+    input  logic               integer_i,
+    input  logic               negate_i,
+    input  logic        [47:0] dividend_i,
+    input  logic        [31:0] divisor_i,
+    output logic               busy_o,
+    output logic               done_o,
+    output logic signed [15:0] ratio_o,
+    output logic        [31:0] remainder_o
+);
+
+  typedef enum logic [1:0] {
+    DivIdle,
+    DivCheck,
+    DivRun
+  } div_state_e;
+
+  localparam logic signed [15:0] RatioMax = 16'sh7FFF;
+
+  div_state_e state_q;
+  logic [5:0] count_q;
+  logic negate_q;
+  logic overflow_q;
+  logic done_q;
+  logic [32:0] rem_q;
+  logic [31:0] bits_q;
+  logic [15:0] quot_q;
+  logic [31:0] divisor_q;
+
+  logic [32:0] rem_shift;
+  logic [33:0] rem_diff;
+  logic take;
+
+  // one restoring step per cycle
+  assign rem_shift = {rem_q[31:0], bits_q[31]};
+  assign rem_diff  = {1'b0, rem_shift} - {2'b00, divisor_q};
+  assign take      = !rem_diff[33];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= DivIdle;
+      count_q    <= '0;
+      negate_q   <= 1'b0;
+      overflow_q <= 1'b0;
+      done_q     <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      unique case (state_q)
+        DivIdle: begin
+          if (start_i) begin
+            state_q    <= integer_i ? DivRun : DivCheck;
+            count_q    <= integer_i ? 6'd32 : 6'd16;
+            negate_q   <= negate_i;
+            overflow_q <= 1'b0;
+          end
+        end
+        DivCheck: begin
+          overflow_q <= !({1'b0, rem_q} < {2'b00, divisor_q});
+          state_q    <= DivRun;
+        end
+        DivRun: begin
+          count_q <= count_q - 6'd1;
+          if (count_q == 6'd1) begin
+            state_q <= DivIdle;
+            done_q  <= 1'b1;
+          end
+        end
+        default: state_q <= DivIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == DivIdle && start_i) begin
+      divisor_q <= divisor_i;
+      quot_q    <= '0;
+      if (integer_i) begin
+        rem_q  <= '0;
+        bits_q <= dividend_i[31:0];
+      end else begin
+        rem_q  <= {1'b0, dividend_i[47:16]};
+        bits_q <= {dividend_i[15:0], 16'd0};
+      end
+    end else if (state_q == DivRun) begin
+      rem_q  <= take ? rem_diff[32:0] : rem_shift;
+      bits_q <= {bits_q[30:0], 1'b0};
+      quot_q <= {quot_q[14:0], take};
+    end
+  end
+
+  // fractional result saturates to the signed 16-bit range
+  logic [15:0] ratio_abs;
+  assign ratio_abs   = (overflow_q || quot_q[15]) ? RatioMax : quot_q[15:0];
+  assign ratio_o     = negate_q ? -$signed(ratio_abs) : $signed(ratio_abs);
+
+  assign busy_o      = (state_q != DivIdle);
+  assign done_o      = done_q;
+  assign remainder_o = rem_q[31:0];
+
+  `CPH_ASSERT(DivStartIdle, start_i |-> state_q == DivIdle)
+  `CPH_ASSERT(DivRemBound,
+              (state_q == DivRun && !overflow_q) |-> rem_q < {1'b0, divisor_q} || divisor_q == '0)
+
+endmodule

@@ -1,0 +1,84 @@
+package cph_loop_pkg;
+
+  import cph_pkg::*;
+
+  // loop_cfg_t ctrl fields
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlSigLsb = 1;
+  localparam int unsigned CtrlKeepFll = 3;
+  localparam int unsigned CtrlSyncEnable = 4;
+  localparam int unsigned CtrlCohLsb = 5;
+  localparam int unsigned CtrlShiftLsb = 8;
+  localparam int unsigned CtrlBlockLsb = 12;
+  localparam int unsigned CtrlSmoothLsb = 16;
+  localparam int unsigned CtrlLockLsb = 24;
+
+  // coefficient slots
+  localparam int unsigned CoefPllAcc = 0;
+  localparam int unsigned CoefPllFreq = 1;
+  localparam int unsigned CoefPllProp = 2;
+  localparam int unsigned CoefFllAcc = 3;
+  localparam int unsigned CoefFllFreq = 4;
+  localparam int unsigned CoefDll = 5;
+  localparam int unsigned CoefAid = 6;
+  localparam int unsigned CoefCodeBase = 7;
+
+  localparam int unsigned ErrWidth = 16;
+  localparam int unsigned MaxBlockShift = 7;
+
+  // fractional bits of the discriminator outputs and integrators
+  localparam int unsigned PhaseFrac = 14;
+  localparam int unsigned DllFrac = 13;
+  localparam int unsigned AmpFrac = 8;
+  localparam int unsigned FreqFrac = 8;
+  localparam int unsigned AccFrac = 16;
+  localparam int unsigned AidShift = 6;
+
+  // synchronization thresholds
+  localparam int unsigned BitSyncCount = 16;
+  localparam int unsigned BitSyncOther = 8;
+
+  // L5 Q5 Neuman-Hofman code, bit j is chip j
+  localparam logic [SecPeriod-1:0] Nh20 = 20'h72B20;
+
+  typedef logic signed [ErrWidth-1:0] err_t;
+
+  typedef struct packed {
+    logic [4:0] shift;
+    logic signed [15:0] mant;
+  } coef_t;
+
+  typedef struct packed {
+    logic signed [31:0] acc;
+    logic signed [31:0] freq;
+    logic signed [31:0] code_off;
+    logic [23:0] amp;
+    logic [23:0] quad;
+    logic [31:0] power;
+    logic [31:0] noise;
+    logic [31:0] sum_amp;
+    logic [31:0] sum_power;
+    logic [7:0] block_count;
+    logic [15:0] angle;
+    logic have_prev;
+    logic prev_sign;
+    logic [7:0] last_epoch;
+    logic [4:0] bin;
+    logic [SecPeriod-1:0][4:0] hist;
+    logic [SecPeriod-1:0] window;
+    logic [4:0] window_fill;
+    logic sec_known;
+    sec_t sec_index;
+    logic posted_sec;
+    sec_t posted_phase;
+    logic polarity;
+    logic [15:0] cn0;
+    logic phase_lock;
+    logic code_lock;
+    logic bit_sync;
+    logic sec_sync;
+    logic fll_on;
+    logic [4:0] bit_phase;
+  } loop_state_t;
+
+endpackage
