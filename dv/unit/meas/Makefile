@@ -4,6 +4,15 @@ SIM ?= verilator
 RTL_DIR ?= $(abspath ../../../rtl)
 BUILD_DIR ?= $(abspath ../../../build/meas)
 
+# coverage build
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+COMPILE_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(SIM_BUILD)/coverage.dat
+endif
+# cocotb reads COVERAGE from the environment as its own python coverage switch
+unexport COVERAGE
+
 SIM_BUILD = $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/results.xml
 
