@@ -22,6 +22,8 @@ loop/cph_loop_cordic.sv
 loop/cph_loop_core.sv
 loop/cph_loop_div.sv
 loop/cph_loop_intake.sv
+loop/cph_loop_sync.sv
+loop/cph_loop_cn0.sv
 loop/cph_loop_mul.sv
 acq/cph_acq.sv
 acq/cph_acq_bank.sv
@@ -35,6 +37,7 @@ acq/cph_acq_tracker.sv
 host/cph_host.sv
 host/cph_host_arb.sv
 host/cph_host_irq.sv
+host/cph_host_cmd.sv
 host/cph_host_regs.sv
 host/cph_host_ring.sv
 top/cph_top.sv

@@ -29,75 +29,9 @@ module cph_loop_core
     output sec_t               sec_phase_o
 );
 
-  typedef enum logic [5:0] {
-    CoreIdle,
-    CoreLoad,
-    CoreSquare,
-    CoreSquareWait,
-    CoreSeedAmp,
-    CoreSeedAid,
-    CoreSeedWait,
-    CoreSeedDiff,
-    CoreSeedSet,
-    CoreSmoothDelta,
-    CoreSmoothApply,
-    CoreDivPhase,
-    CoreWaitPhase,
-    CoreDllDen,
-    CoreWaitDll,
-    CoreLock,
-    CoreFll,
-    CoreBlock,
-    CoreBlockMul,
-    CoreBlockWait,
-    CoreBlockNoise,
-    CoreBlockLog,
-    CoreBlockDiff,
-    CoreBlockWaitDb,
-    CoreBlockDb,
-    CoreFilterMul,
-    CoreFilterWait,
-    CoreAccPll,
-    CoreAccFll,
-    CoreFreqAcc,
-    CoreFreqPll,
-    CoreFreqFll,
-    CoreCarrSum,
-    CoreCarrRound,
-    CoreAidMul,
-    CoreAidWait,
-    CoreCodeDll,
-    CoreCodeTerm,
-    CoreCodeRound,
-    CoreCodeBase,
-    CoreSyncUpdate,
-    CoreSyncPost,
-    CoreDone
-  } core_state_e;
-
-  typedef enum logic [3:0] {
-    TagPromptI,
-    TagPromptQ,
-    TagEarlyI,
-    TagEarlyQ,
-    TagLateI,
-    TagLateQ,
-    TagAid,
-    TagAmp,
-    TagSignal,
-    TagDb,
-    TagPllAcc,
-    TagPllFreq,
-    TagPllProp,
-    TagFllAcc,
-    TagFllFreq,
-    TagDll
-  } mul_tag_e;
-
   localparam logic signed [15:0] SatMax = 16'sh7FFF;
   localparam logic [15:0] InvGain = 16'd19898;
   localparam logic [15:0] DbPerOctave = 16'd771;
-  localparam logic [15:0] Cn0Max = 16'hFFFF;
   localparam logic signed [31:0] AidHalf = 32'sd1 <<< (AidShift - 1);
   localparam int unsigned HalfWrap = 1 << 14;
 
@@ -148,11 +82,6 @@ module cph_loop_core
   err_t phase_err_q;
   err_t freq_err_q;
   err_t dll_err_q;
-  logic [31:0] signal_power_q;
-  logic signed [32:0] noise_power_q;
-  logic [13:0] log_signal_q;
-  logic [13:0] log_noise_q;
-  logic signed [31:0] db_q;
   logic signed [31:0] term_q[6];
   logic signed [31:0] aid_q;
   logic [23:0] amp_seed_q;
@@ -161,11 +90,18 @@ module cph_loop_core
   logic signed [31:0] code_sum_q;
   logic [31:0] carr_fcw_q;
   logic [31:0] code_fcw_q;
-  logic coh_valid_q;
-  coh_e coh_q;
-  logic sec_valid_q;
-  sec_t sec_phase_q;
   loop_state_t st_q;
+
+  // synchronization, C/N0 and lock
+  loop_state_t sync_state;
+  loop_state_t step_state;
+  logic db_skip;
+  logic signed [15:0] log_ratio;
+  logic coh_valid;
+  coh_e coh;
+  logic sec_valid;
+  sec_t sec_phase;
+
 
   // shared arithmetic
   logic mul_valid;
@@ -262,68 +198,6 @@ module cph_loop_core
     return err_t'(value);
   endfunction
 
-  function automatic sec_t wrap20(logic [5:0] value);
-    return (value >= 6'(SecPeriod)) ? sec_t'(value - 6'(SecPeriod)) : sec_t'(value);
-  endfunction
-
-  // index one epoch after base, then moved on by step (at most 20)
-  function automatic sec_t sec_after(sec_t base, logic [5:0] step);
-    return wrap20(6'(wrap20(6'(base) + 6'd1)) + step);
-  endfunction
-
-  // log2 in 8.8, piecewise-linear mantissa with a 16-entry correction
-  function automatic logic [13:0] log2_fixed(logic [31:0] value);
-    logic [4:0] msb;
-    logic [7:0] frac;
-    logic [4:0] corr;
-    msb = '0;
-    for (int b = 0; b < 32; b++) begin
-      if (value[b]) begin
-        msb = 5'(b);
-      end
-    end
-    frac = 8'({value, 8'd0} >> msb);
-    unique case (frac[7:4])
-      4'd0: corr = 5'd3;
-      4'd1: corr = 5'd9;
-      4'd2: corr = 5'd14;
-      4'd3: corr = 5'd17;
-      4'd4: corr = 5'd20;
-      4'd5: corr = 5'd21;
-      4'd6: corr = 5'd22;
-      4'd7: corr = 5'd22;
-      4'd8: corr = 5'd21;
-      4'd9: corr = 5'd20;
-      4'd10: corr = 5'd18;
-      4'd11: corr = 5'd16;
-      4'd12: corr = 5'd13;
-      4'd13: corr = 5'd10;
-      4'd14: corr = 5'd6;
-      default: corr = 5'd2;
-    endcase
-    return {1'b0, msb, 8'd0} + 14'(frac) + 14'(corr);
-  endfunction
-
-  // 30 dB less 10log10 of the interval in epochs, in 8.8
-  function automatic logic [15:0] db_offset(logic [7:0] epochs);
-    unique case (epochs)
-      8'd2: return 16'd7680 - 16'd771;
-      8'd4: return 16'd7680 - 16'd1541;
-      8'd5: return 16'd7680 - 16'd1789;
-      8'd10: return 16'd7680 - 16'd2560;
-      8'd20: return 16'd7680 - 16'd3331;
-      default: return 16'd7680;
-    endcase
-  endfunction
-
-  function automatic logic [SecPeriod-1:0] rotate(logic [SecPeriod-1:0] code, int unsigned k);
-    logic [SecPeriod-1:0] result;
-    for (int j = 0; j < SecPeriod; j++) begin
-      result[j] = code[(j+k)%SecPeriod];
-    end
-    return result;
-  endfunction
-
   // multiplier issue, registered into the first multiplier stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -386,7 +260,7 @@ module cph_loop_core
         CoreBlockDiff: begin
           mul_valid <= 1'b1;
           mul_tag <= TagDb;
-          mul_a <= 16'($signed({2'b00, log_signal_q}) - $signed({2'b00, log_noise_q}));
+          mul_a <= log_ratio;
           mul_b <= DbPerOctave;
           mul_shift <= 5'd8;
         end
@@ -462,43 +336,44 @@ module cph_loop_core
 
   assign cordic_start = (state_q == CoreSquare) && (issue_q == 3'd0);
 
-  typedef struct packed {
-    logic found;
-    logic inverse;
-    sec_t shift;
-  } nh_match_t;
+  cph_loop_sync u_sync (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .step_i(state_q),
+      .sig_i(sig),
+      .sync_enable_i(sync_enable),
+      .coh_target_i(coh_target),
+      .interval_i(interval_q),
+      .sign_i(prompt_i_q[15]),
+      .applied_i(applied_i),
+      .from_loop_i(from_loop_i),
+      .remainder_i(sec_t'(div_remainder)),
+      .state_i(st_q),
+      .state_o(sync_state),
+      .coh_valid_o(coh_valid),
+      .coh_o(coh),
+      .sec_valid_o(sec_valid),
+      .sec_phase_o(sec_phase)
+  );
 
-  // window against every rotation of the code, lowest rotation wins
-  function automatic nh_match_t nh_search(logic [SecPeriod-1:0] window);
-    nh_match_t result;
-    result = '0;
-    for (int k = SecPeriod - 1; k >= 0; k--) begin
-      if (window == rotate(Nh20, k) || window == ~rotate(Nh20, k)) begin
-        result.found   = 1'b1;
-        result.inverse = (window == ~rotate(Nh20, k));
-        result.shift   = sec_t'(k);
-      end
-    end
-    return result;
-  endfunction
-
-  // every bin except the counted one is at most the limit
-  function automatic logic others_low(logic [SecPeriod-1:0][4:0] hist, sec_t bin);
-    for (int b = 0; b < SecPeriod; b++) begin
-      if (sec_t'(b) != bin && hist[b] > 5'(BitSyncOther)) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  logic bit_sync_mode;
-  logic nh_sync_mode;
-  logic applied_loop;
-
-  assign bit_sync_mode = (sig == SigCa) && sync_enable;
-  assign nh_sync_mode  = (sig == SigL5) && sync_enable;
-  assign applied_loop  = applied_i && from_loop_i;
+  cph_loop_cn0 u_cn0 (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .step_i(state_q),
+      .keep_fll_i(keep_fll),
+      .block_shift_i(block_shift),
+      .lock_threshold_i(lock_threshold),
+      .interval_i(interval_q),
+      .prompt_abs_i(prompt_i_abs),
+      .prompt_power_i(prompt_power_q),
+      .mul_valid_i(mul_valid_out),
+      .mul_tag_i(mul_tag_out),
+      .mul_product_i(mul_product),
+      .state_i(sync_state),
+      .state_o(step_state),
+      .db_skip_o(db_skip),
+      .log_ratio_o(log_ratio)
+  );
 
   // sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -584,7 +459,7 @@ module cph_loop_core
         end
         CoreBlockNoise: state_q <= CoreBlockLog;
         CoreBlockLog: begin
-          if (signal_power_q == '0 || noise_power_q <= 0) begin
+          if (db_skip) begin
             state_q <= CoreFilterMul;
           end else begin
             state_q <= CoreBlockDiff;
@@ -638,6 +513,9 @@ module cph_loop_core
 
   // datapath
   always_ff @(posedge clk_i) begin
+    // u_sync and u_cn0 return st_q with their own fields stepped, the arms below write the rest
+    st_q <= step_state;
+
     // multiplier results
     if (mul_valid_out) begin
       unique case (mul_tag_out)
@@ -649,8 +527,7 @@ module cph_loop_core
         TagLateQ: late_power_q <= late_power_q + mul_product;
         TagAid: aid_q <= mul_product;
         TagAmp: amp_seed_q <= 24'(mul_product);
-        TagSignal: signal_power_q <= mul_product;
-        TagDb: db_q <= mul_product;
+        TagSignal, TagDb: ;
         default: term_q[3'(4'(mul_tag_out)-4'(TagPllAcc))] <= mul_product;
       endcase
     end
@@ -682,10 +559,6 @@ module cph_loop_core
         interval_q <= epoch_i[7:0] - state_i.last_epoch;
         costas_q <= (sig == SigCa) || (sig == SigL5 && sync_enable && !(state_i.sec_sync &&
             state_i.sec_known && !state_i.posted_sec));
-        coh_valid_q <= 1'b0;
-        coh_q <= Coh1;
-        sec_valid_q <= 1'b0;
-        sec_phase_q <= '0;
       end
 
       // seed from the FCWs in effect at the epoch
@@ -701,36 +574,12 @@ module cph_loop_core
         // declared locked within a few dumps and one that is not stays with the FLL
         st_q.quad <= amp_seed_q >> 1;
         st_q.power <= prompt_power_q;
-        st_q.noise <= '0;
-        st_q.sum_amp <= '0;
-        st_q.sum_power <= '0;
-        st_q.block_count <= '0;
         st_q.angle <= angle_q;
         st_q.have_prev <= 1'b1;
         st_q.prev_sign <= prompt_i_q[15];
         st_q.last_epoch <= epoch_i[7:0];
-        st_q.bin <= sec_t'(div_remainder);
-        st_q.hist <= '0;
-        st_q.window <= '0;
-        st_q.window_fill <= '0;
-        st_q.sec_known <= 1'b0;
-        st_q.sec_index <= '0;
-        st_q.posted_sec <= nh_sync_mode;
-        st_q.posted_phase <= '0;
-        st_q.polarity <= 1'b0;
-        st_q.cn0 <= '0;
-        st_q.phase_lock <= 1'b0;
-        st_q.code_lock <= 1'b0;
-        st_q.bit_sync <= 1'b0;
-        st_q.sec_sync <= 1'b0;
-        st_q.fll_on <= 1'b1;
-        st_q.bit_phase <= '0;
         carr_fcw_q <= carr_fcw_next_i;
         code_fcw_q <= code_fcw_next_i;
-        coh_valid_q <= 1'b1;
-        coh_q <= (bit_sync_mode || nh_sync_mode) ? Coh1 : coh_target;
-        sec_valid_q <= nh_sync_mode;
-        sec_phase_q <= '0;
       end
 
       // smoothed amplitude, quadrature and prompt power
@@ -759,16 +608,6 @@ module cph_loop_core
         end
       end
 
-      // lock with hysteresis, FLL released on lock
-      CoreLock: begin
-        if (st_q.phase_lock) begin
-          st_q.phase_lock <= !(st_q.amp < st_q.quad);
-          st_q.fll_on <= keep_fll || (st_q.amp < st_q.quad);
-        end else begin
-          st_q.phase_lock <= st_q.amp > (st_q.quad << 1);
-          st_q.fll_on <= keep_fll || !(st_q.amp > (st_q.quad << 1));
-        end
-      end
       CoreFll: begin
         if (cordic_done_q) begin
           if (!st_q.have_prev) begin
@@ -789,45 +628,8 @@ module cph_loop_core
         end
       end
 
-      // C/N0 block
-      CoreBlock: begin
-        st_q.sum_amp <= st_q.sum_amp + 32'(prompt_i_abs);
-        st_q.sum_power <= st_q.sum_power + (prompt_power_q >> block_shift);
-        st_q.block_count <= st_q.block_count + 8'd1;
-      end
-      CoreBlockNoise: begin
-        noise_power_q <= $signed({1'b0, st_q.sum_power}) - $signed({1'b0, signal_power_q});
-      end
-      CoreBlockLog: begin
-        log_signal_q <= log2_fixed(signal_power_q);
-        log_noise_q  <= log2_fixed(32'(noise_power_q));
-        if (signal_power_q == '0) begin
-          st_q.cn0 <= '0;
-        end else if (noise_power_q <= 0) begin
-          st_q.cn0 <= Cn0Max;
-        end
-        st_q.noise <= (noise_power_q <= 0) ? '0 : 32'(noise_power_q);
-        st_q.sum_amp <= '0;
-        st_q.sum_power <= '0;
-        st_q.block_count <= '0;
-      end
-      CoreBlockDb: begin
-        logic signed [31:0] cn0;
-        cn0 = db_q + $signed({16'd0, db_offset(interval_q)});
-        if (cn0 < 0) begin
-          st_q.cn0 <= '0;
-        end else if (cn0 > $signed({16'd0, Cn0Max})) begin
-          st_q.cn0 <= Cn0Max;
-        end else begin
-          st_q.cn0 <= 16'(cn0);
-        end
-      end
-
       // carrier filter
-      CoreAccPll: begin
-        st_q.acc <= st_q.acc + term_q[CoefPllAcc];
-        st_q.code_lock <= (st_q.cn0[15:8] >= lock_threshold);
-      end
+      CoreAccPll: st_q.acc <= st_q.acc + term_q[CoefPllAcc];
       CoreAccFll: st_q.acc <= st_q.acc + term_q[CoefFllAcc];
       CoreFreqAcc: st_q.freq <= st_q.freq + (st_q.acc >>> (AccFrac - FreqFrac));
       CoreFreqPll: st_q.freq <= st_q.freq + term_q[CoefPllFreq];
@@ -841,82 +643,12 @@ module cph_loop_core
       CoreCodeRound: code_sum_q <= (code_sum_q + 32'sd128) >>> FreqFrac;
       CoreCodeBase:  code_fcw_q <= cfg_i.coef[CoefCodeBase] + 32'(code_sum_q);
 
-      // secondary index, bit and secondary sync
+      // history for the next dump
       CoreSyncUpdate: begin
-        logic [4:0] bin_count;
-        bin_count = (st_q.hist[st_q.bin] == 5'd31) ? 5'd31 : st_q.hist[st_q.bin] + 5'd1;
         st_q.prev_sign <= prompt_i_q[15];
         st_q.angle <= angle_q;
         st_q.have_prev <= 1'b1;
         st_q.last_epoch <= epoch_i[7:0];
-        st_q.bin <= (interval_q > 8'(SecPeriod)) ? st_q.bin : wrap20(6'(st_q.bin) + 6'(interval_q));
-        st_q.posted_sec <= 1'b0;
-
-        if (st_q.posted_sec && applied_loop) begin
-          st_q.sec_index <= st_q.posted_phase;
-          st_q.sec_known <= 1'b1;
-        end else if (applied_i && !from_loop_i) begin
-          st_q.sec_known <= 1'b0;
-        end else begin
-          st_q.sec_index <= wrap20(6'(st_q.sec_index) + 6'(interval_q));
-          st_q.sec_known <= st_q.sec_known && (interval_q <= 8'(SecPeriod));
-        end
-        if (st_q.posted_sec && !applied_loop && st_q.sec_sync) begin
-          st_q.sec_sync <= 1'b0;
-        end
-
-        if (bit_sync_mode && !st_q.bit_sync && st_q.have_prev) begin
-          if (interval_q != 8'd1) begin
-            st_q.hist <= '0;
-          end else if (prompt_i_q[15] != st_q.prev_sign) begin
-            if (bin_count >= 5'(BitSyncCount) && others_low(st_q.hist, st_q.bin)) begin
-              st_q.bit_sync  <= 1'b1;
-              st_q.bit_phase <= st_q.bin;
-            end else if (bin_count >= 5'(BitSyncCount)) begin
-              st_q.hist <= '0;
-            end else begin
-              st_q.hist[st_q.bin] <= bin_count;
-            end
-          end
-        end
-
-        if (nh_sync_mode && !st_q.sec_sync) begin
-          if (st_q.sec_known && interval_q == 8'd1) begin
-            st_q.window[st_q.sec_index] <= prompt_i_q[15] ^ Nh20[st_q.sec_index];
-            st_q.window_fill <= (st_q.window_fill >= 5'(SecPeriod)) ? 5'(SecPeriod) :
-                st_q.window_fill + 5'd1;
-          end else begin
-            st_q.window_fill <= '0;
-          end
-        end
-      end
-      CoreSyncPost: begin
-        nh_match_t match;
-        match = nh_search(st_q.window);
-        if (nh_sync_mode && !st_q.sec_sync && st_q.window_fill == 5'(SecPeriod) && match.found &&
-            st_q.sec_known) begin
-          st_q.sec_sync <= 1'b1;
-          st_q.polarity <= match.inverse;
-          st_q.posted_sec <= 1'b1;
-          st_q.posted_phase <= sec_after(st_q.sec_index, 6'(match.shift));
-          sec_valid_q <= 1'b1;
-          sec_phase_q <= sec_after(st_q.sec_index, 6'(match.shift));
-          coh_valid_q <= 1'b1;
-          coh_q <= coh_target;
-        end else if (nh_sync_mode && !st_q.sec_known) begin
-          st_q.posted_sec <= 1'b1;
-          st_q.posted_phase <= '0;
-          sec_valid_q <= 1'b1;
-          sec_phase_q <= '0;
-        end
-        if (bit_sync_mode && st_q.bit_sync && !st_q.posted_sec && !st_q.sec_known) begin
-          st_q.posted_sec <= 1'b1;
-          st_q.posted_phase <= sec_after(st_q.bin, 6'(SecPeriod) - 6'(st_q.bit_phase));
-          sec_valid_q <= 1'b1;
-          sec_phase_q <= sec_after(st_q.bin, 6'(SecPeriod) - 6'(st_q.bit_phase));
-          coh_valid_q <= 1'b1;
-          coh_q <= coh_target;
-        end
       end
       default: ;
     endcase
@@ -927,17 +659,15 @@ module cph_loop_core
   assign state_o = st_q;
   assign carr_fcw_o = carr_fcw_q;
   assign code_fcw_o = code_fcw_q;
-  assign coh_valid_o = coh_valid_q;
-  assign coh_o = coh_q;
-  assign sec_valid_o = sec_valid_q;
-  assign sec_phase_o = sec_phase_q;
+  assign coh_valid_o = coh_valid;
+  assign coh_o = coh;
+  assign sec_valid_o = sec_valid;
+  assign sec_phase_o = sec_phase;
 
   `CPH_ASSERT(CoreStartIdle, start_i |-> state_q == CoreIdle)
   `CPH_ASSERT(CoreDivStartFree, div_start |-> !div_busy)
   `CPH_ASSERT(CoreCordicStartFree, cordic_start |-> !cordic_busy)
   `CPH_ASSERT(CoreRemainderRange, state_q == CoreSeedSet |-> div_remainder < 32'(SecPeriod))
-  `CPH_ASSERT(CoreBinRange, state_q == CoreDone |-> st_q.bin < sec_t'(SecPeriod))
-  `CPH_ASSERT(CoreSecRange, state_q == CoreDone |-> st_q.sec_index < sec_t'(SecPeriod))
   `CPH_ASSERT_KNOWN(CoreStateKnown, state_q)
 
 endmodule

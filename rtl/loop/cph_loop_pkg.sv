@@ -81,4 +81,70 @@ package cph_loop_pkg;
     logic [4:0] bit_phase;
   } loop_state_t;
 
+  // core sequence and multiplier tags
+  typedef enum logic [5:0] {
+    CoreIdle,
+    CoreLoad,
+    CoreSquare,
+    CoreSquareWait,
+    CoreSeedAmp,
+    CoreSeedAid,
+    CoreSeedWait,
+    CoreSeedDiff,
+    CoreSeedSet,
+    CoreSmoothDelta,
+    CoreSmoothApply,
+    CoreDivPhase,
+    CoreWaitPhase,
+    CoreDllDen,
+    CoreWaitDll,
+    CoreLock,
+    CoreFll,
+    CoreBlock,
+    CoreBlockMul,
+    CoreBlockWait,
+    CoreBlockNoise,
+    CoreBlockLog,
+    CoreBlockDiff,
+    CoreBlockWaitDb,
+    CoreBlockDb,
+    CoreFilterMul,
+    CoreFilterWait,
+    CoreAccPll,
+    CoreAccFll,
+    CoreFreqAcc,
+    CoreFreqPll,
+    CoreFreqFll,
+    CoreCarrSum,
+    CoreCarrRound,
+    CoreAidMul,
+    CoreAidWait,
+    CoreCodeDll,
+    CoreCodeTerm,
+    CoreCodeRound,
+    CoreCodeBase,
+    CoreSyncUpdate,
+    CoreSyncPost,
+    CoreDone
+  } core_state_e;
+
+  typedef enum logic [3:0] {
+    TagPromptI,
+    TagPromptQ,
+    TagEarlyI,
+    TagEarlyQ,
+    TagLateI,
+    TagLateQ,
+    TagAid,
+    TagAmp,
+    TagSignal,
+    TagDb,
+    TagPllAcc,
+    TagPllFreq,
+    TagPllProp,
+    TagFllAcc,
+    TagFllFreq,
+    TagDll
+  } mul_tag_e;
+
 endpackage

@@ -20,6 +20,7 @@ export COCOTB_RESULTS_FILE
 
 VERILOG_SOURCES = $(RTL_DIR)/pkg/cph_pkg.sv \
                   $(RTL_DIR)/host/cph_host_irq.sv \
+                  $(RTL_DIR)/host/cph_host_cmd.sv \
                   $(RTL_DIR)/host/cph_host_regs.sv \
                   $(RTL_DIR)/host/cph_host_arb.sv \
                   $(RTL_DIR)/host/cph_host_ring.sv \
