@@ -366,8 +366,9 @@ The TIC command with the enable bit set arms the TIC schedule from the TIC stagi
 command completing in cycle *W* governs the samples whose strobe comes in cycle *W*\ +4 or later. The
 first TIC is the first such sample with receiver time at least ``TIC_START``, and then every
 ``TIC_PERIOD`` samples (a period of 0 gives a single TIC). The TIC command with the enable bit clear
-stops the schedule. ``TIC_COUNT`` counts TIC samples since reset, skipped ones included, and the TIC
-index in records is this count before the increment (the first TIC after reset has index 0).
+stops the schedule. The TIC index counts the TICs of the schedule, skipped ones included, from 0 for
+the first TIC after arming, and appears in the time-mark and measurement records. ``TIC_COUNT``
+counts TIC samples since reset, so it keeps counting across a new arm.
 
 On a TIC sample every open channel captures, in its own visit of that sample, the chip index and
 fraction, the epoch count and Φ used for that sample, the FCWs in effect from that sample on (after an
@@ -384,7 +385,8 @@ and is counted in ``TIC_SKIPPED``, while the schedule and the PPS continue.
 PPS
 ~~~
 
-When ``PPS_TICS`` is not zero, every TIC whose index is a multiple of ``PPS_TICS`` begins a PPS period.
+When ``PPS_TICS`` is not zero, every TIC whose index is a multiple of ``PPS_TICS`` begins a PPS period,
+so the first TIC after arming always does.
 With the offset *o* = ``PPS_OFFSET`` + ``PPS_OFFSET_FRAC`` / 2\ :sup:`16` samples, the exact edge lies
 *E* = 9\ *o* cycles after the TIC sample's strobe cycle *T*. ``pps_o`` rises in cycle
 *T* + 4 + round(*E*), rounding halves up, and stays high for ``PPS_WIDTH`` cycles (at least one).
@@ -558,7 +560,9 @@ change by one cycle. A status event and a write-one-to-clear of the same bit in 
 the bit set.
 
 The coalescing timer counts cycles while there are unread records. It restarts when ``RING_RD`` is
-written and when the unread count becomes zero. The record bit sets when the unread count
+written and when the unread count becomes zero. The unread count follows a ``RING_RD`` write two
+cycles later, so neither condition sets the record bit in the cycle of that write and the two cycles
+after it. The record bit sets when the unread count
 (``RING_WR`` - ``RING_RD`` modulo ``RING_SIZE``) reaches a nonzero ``COAL_THRESHOLD``, or when the
 timer reaches a nonzero ``COAL_TIMEOUT``, whichever comes first. While either condition holds, the bit
 sets again after it is cleared.
@@ -665,7 +669,7 @@ TIC and PPS registers
    * - 0x09C
      - ``TIC_COUNT``
      - RO
-     - TIC samples since the schedule was armed
+     - TIC samples since reset, skipped ones included
    * - 0x0A0
      - ``TIC_SKIPPED``
      - RO
