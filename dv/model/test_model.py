@@ -2,6 +2,8 @@ import galois
 import numpy as np
 import pytest
 
+import cph_acq
+
 from cph_chan import (COS_TABLE, MASK32, SIN_TABLE, ChanConfig, ChannelModel, Update,
                       coh_boundary, signed32, signed64)
 from cph_codes import (CA_FIRST_CHIPS_OCTAL, CA_G2_DELAY, G1_TAPS, G2_TAPS, L2C_TAPS,
@@ -390,3 +392,51 @@ def test_synth_correlates():
     assert len(result.dumps) == 2
     for p, e in zip(prompt, early):
         assert p > 1.5 * e > 0
+
+
+# acquisition search
+
+def test_acq_replica_and_decimation():
+    code = cph_acq.replica(ca_g2_init(CA_G2_DELAY[1]))
+    chips = ca_period(0x3FF, ca_g2_init(CA_G2_DELAY[1]), 1023)
+    assert code.shape == (4000,)
+    assert np.array_equal(code[[0, 3, 4, 3999]], 1 - 2 * chips[[0, 0, 1, 1022]].astype(np.int64))
+    raw = np.full(cph_acq.CAPTURE_SAMPLES + 10, 7, dtype=np.int8)
+    raw[:10] = -8
+    snap_i, _ = cph_acq.decimate(raw, raw, 0, 1)
+    assert snap_i[0] == -8 and snap_i[1] == 7
+    snap_i, _ = cph_acq.decimate(raw, raw, 0, 4)
+    assert snap_i[0] == -5 and snap_i[1] == 4
+
+
+def test_acq_cells_against_direct_sum():
+    rng = np.random.default_rng(3)
+    snap_i = rng.integers(-8, 8, cph_acq.SNAPSHOT_SAMPLES).astype(np.int64)
+    snap_q = rng.integers(-8, 8, cph_acq.SNAPSHOT_SAMPLES).astype(np.int64)
+    code = cph_acq.replica(ca_g2_init(CA_G2_DELAY[9]))
+    fcw = 0x1234_5678
+    cells = cph_acq.doppler_cells(snap_i, snap_q, code, fcw, 1, 2)
+    n = np.arange(16_000, dtype=np.int64)
+    sector = ((n * fcw) & MASK32) >> 29
+    wiped_i = snap_i * COS_TABLE[sector] + snap_q * SIN_TABLE[sector]
+    wiped_q = snap_q * COS_TABLE[sector] - snap_i * SIN_TABLE[sector]
+    for code_bin in (0, 1, 777, 3999):
+        total = 0
+        for interval in range(2):
+            part = slice(8000 * interval, 8000 * (interval + 1))
+            rep = code[(n[part] - code_bin) % 4000]
+            sum_i = int(np.dot(wiped_i[part], rep))
+            sum_q = int(np.dot(wiped_q[part], rep))
+            total += (sum_i * sum_i + sum_q * sum_q) >> 6
+        assert cells[code_bin] == total
+
+
+def test_acq_tracker_ties_and_wrap():
+    cells = np.zeros(4000, dtype=np.int64)
+    cells[[7, 10, 12]] = [9, 10, 11]
+    assert cph_acq.track(cells)[:4] == (12, 11, 7, 9)
+    cells[:] = 5
+    cells[[3998, 2, 5]] = [50, 40, 40]
+    assert cph_acq.track(cells)[:4] == (3998, 50, 5, 40)
+    cells[:] = 1
+    assert cph_acq.track(cells) == (0, 1, 5, 1, 1)

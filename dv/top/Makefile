@@ -48,7 +48,7 @@ COCOTB_TOPLEVEL = tb_top
 SIM_BUILD = $(BUILD_DIR)/$(TOP_BUILD)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/$(TOP_BUILD)/results_$(TOP_BUILD).xml
 VERILOG_SOURCES = $(abspath tb_top.sv)
-CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh)
+CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh) $(abspath tb_top.vlt)
 
 ifeq ($(TOP_BUILD),l1)
 FLIST := $(or $(wildcard $(RTL_DIR)/cph_l1.f),$(RTL_DIR)/cph.f)
@@ -56,7 +56,7 @@ COMPILE_ARGS += -GEnableL2c=0 -GEnableL5=0
 COCOTB_TEST_MODULES = test_l1
 else
 FLIST := $(RTL_DIR)/cph.f
-COCOTB_TEST_MODULES = test_top
+COCOTB_TEST_MODULES = test_top,test_top_more
 endif
 
 COMPILE_ARGS += -F $(FLIST) --assert -Wno-fatal -Wno-lint -Wno-style
@@ -71,5 +71,8 @@ export PYTHONPATH := $(DV_DIR)/top:$(DV_DIR)/lib:$(DV_DIR)/model:$(PYTHONPATH)
 export TMPDIR = /tmp
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# only the testbench top is reached from python, and dropping the global flag runs about four times faster
+COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(abspath tb_top.vlt)
 
 endif

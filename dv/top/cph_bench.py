@@ -5,7 +5,7 @@ from collections import defaultdict
 import numpy as np
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiWriteBus
 from cocotbext.axi.axi_ram import AxiRamWrite
@@ -60,8 +60,10 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
-        for name in ("play", "load", "extra_en", "timed_arm", "time_mark"):
+        for name in ("play", "load", "extra_en", "timed_arm", "time_mark", "mark_arm"):
             getattr(dut, name).value = 0
+        dut.mark_cycle.value = 0
+        dut.mark_width.value = 1
         dut.play_count.value = 0
         dut.play_spacing.value = 9
         dut.extra_after.value = 0
@@ -153,6 +155,69 @@ class Bench:
 
     async def cycles(self, count):
         await Timer(count * PERIOD_NS, unit="ns")
+
+    def now(self):
+        return int(self.dut.cycle.value)
+
+    async def mark_at(self, cycle, width=3):
+        """Drive time_mark high from the given cycle for width cycles and wait until it is low again."""
+        dut = self.dut
+        dut.mark_cycle.value = cycle
+        dut.mark_width.value = width
+        dut.mark_arm.value = 1
+        await RisingEdge(dut.clk)
+        dut.mark_arm.value = 0
+        await RisingEdge(dut.clk)
+        if self.now() >= cycle:
+            raise RuntimeError(f"time mark for cycle {cycle} armed too late")
+        await self.drv.wait_cycle(cycle + width + 1)
+        while int(dut.mark_busy.value):
+            await RisingEdge(dut.clk)
+
+    async def apb_writes(self, writes, gap=0):
+        """APB writes driven on the pins with gap idle cycles between them; returns their completion cycles."""
+        dut = self.dut
+        await self.apb.wait()
+        await RisingEdge(dut.clk)
+        done = []
+        for addr, data in writes:
+            dut.s_apb_paddr.value = addr
+            dut.s_apb_pwrite.value = 1
+            dut.s_apb_pwdata.value = data
+            dut.s_apb_psel.value = 1
+            dut.s_apb_penable.value = 0
+            await RisingEdge(dut.clk)
+            dut.s_apb_penable.value = 1
+            while True:
+                await FallingEdge(dut.clk)
+                if int(dut.s_apb_pready.value):
+                    break
+            done.append(self.now())
+            await RisingEdge(dut.clk)
+            dut.s_apb_psel.value = 0
+            dut.s_apb_penable.value = 0
+            for _ in range(gap):
+                await RisingEdge(dut.clk)
+        dut.s_apb_pwrite.value = 0
+        return done
+
+    async def write_at(self, setup_cycle, addr, data):
+        """APB write whose setup phase is in setup_cycle; returns the cycle its access phase completed."""
+        dut = self.dut
+        dut.timed_cycle.value = setup_cycle
+        dut.timed_addr.value = addr
+        dut.timed_data.value = data
+        dut.timed_arm.value = 1
+        await RisingEdge(dut.clk)
+        dut.timed_arm.value = 0
+        await RisingEdge(dut.clk)
+        if self.now() >= setup_cycle:
+            raise RuntimeError(f"timed write for cycle {setup_cycle} armed too late")
+        await self.drv.wait_cycle(setup_cycle)
+        while int(dut.timed_busy.value):
+            await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        return int(dut.timed_done_cycle.value)
 
     # ring
 

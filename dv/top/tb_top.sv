@@ -77,7 +77,22 @@ module tb_top #(
     input  logic [31:0] timed_data,
     output logic        timed_busy,
     output logic [63:0] cmd_done_cycle,
-    output logic [63:0] last_bvalid_cycle
+    output logic [63:0] last_bvalid_cycle,
+    output logic [63:0] timed_done_cycle,
+    output logic [31:0] bresp_count,
+
+    // one time-mark pulse, high from mark_cycle for mark_width cycles
+    input  logic        mark_arm,
+    input  logic [63:0] mark_cycle,
+    input  logic [ 7:0] mark_width,
+    output logic        mark_busy,
+
+    // output edges, each the first or last cycle in which the output is high
+    output logic [63:0] pps_rise_cycle,
+    output logic [63:0] pps_fall_cycle,
+    output logic [31:0] pps_rises,
+    output logic [63:0] irq_rise_cycle,
+    output logic [63:0] irq_fall_cycle
 );
 
   logic [23:0] mem[MemWords];
@@ -176,6 +191,8 @@ module tb_top #(
     timed_arm_q = 1'b0;
     cmd_done_cycle = '0;
     last_bvalid_cycle = '0;
+    timed_done_cycle = '0;
+    bresp_count = '0;
   end
 
   always @(posedge clk) begin
@@ -211,7 +228,65 @@ module tb_top #(
   always @(posedge clk) begin
     if (apb_psel && apb_penable && s_apb_pready && apb_pwrite && apb_paddr == 16'h0010)
       cmd_done_cycle <= cycle;
-    if (m_axi_bvalid && m_axi_bready) last_bvalid_cycle <= cycle;
+    if (m_axi_bvalid && m_axi_bready) begin
+      last_bvalid_cycle <= cycle;
+      bresp_count <= bresp_count + 32'd1;
+    end
+    if (timed_state == TimedAccess && s_apb_pready) timed_done_cycle <= cycle;
+  end
+
+  // time-mark pulse
+  logic       mark_arm_q;
+  logic       mark_pending;
+  logic       mark_pulse;
+  logic [7:0] mark_left;
+
+  initial begin
+    mark_arm_q = 1'b0;
+    mark_pending = 1'b0;
+    mark_pulse = 1'b0;
+    mark_left = '0;
+  end
+
+  always @(posedge clk) begin
+    mark_arm_q <= mark_arm;
+    if (mark_arm && !mark_arm_q) mark_pending <= 1'b1;
+    if (mark_pending && cycle + 64'd1 == mark_cycle) begin
+      mark_pending <= 1'b0;
+      mark_pulse <= 1'b1;
+      mark_left <= mark_width - 8'd1;
+    end else if (mark_pulse) begin
+      if (mark_left == 0) mark_pulse <= 1'b0;
+      else mark_left <= mark_left - 8'd1;
+    end
+  end
+
+  assign mark_busy = mark_pending || mark_pulse;
+
+  // output edges
+  logic pps_q;
+  logic irq_q;
+
+  initial begin
+    pps_q = 1'b0;
+    irq_q = 1'b0;
+    pps_rise_cycle = '0;
+    pps_fall_cycle = '0;
+    pps_rises = '0;
+    irq_rise_cycle = '0;
+    irq_fall_cycle = '0;
+  end
+
+  always @(posedge clk) begin
+    pps_q <= pps;
+    irq_q <= irq;
+    if (pps && !pps_q) begin
+      pps_rise_cycle <= cycle;
+      pps_rises <= pps_rises + 32'd1;
+    end
+    if (!pps && pps_q) pps_fall_cycle <= cycle - 64'd1;
+    if (irq && !irq_q) irq_rise_cycle <= cycle;
+    if (!irq && irq_q) irq_fall_cycle <= cycle - 64'd1;
   end
 
   cph_top #(
@@ -229,7 +304,7 @@ module tb_top #(
       .sample_l1_i(sample_l1),
       .sample_l2_i(sample_l2),
       .sample_l5_i(sample_l5),
-      .time_mark_i(time_mark),
+      .time_mark_i(time_mark || mark_pulse),
       .pps_o(pps),
       .paddr_i(apb_paddr),
       .psel_i(apb_psel),
