@@ -24,7 +24,7 @@ FLIST_l1 := $(RTL_DIR)/cph_l1.f
 # paths inside a file list are relative to the list itself
 FLIST_OPT ?= -F
 
-TEST_DIRS ?= $(patsubst %/Makefile,%,$(wildcard $(ROOT)/dv/unit/*/Makefile $(ROOT)/dv/top/Makefile))
+TEST_DIRS ?= $(patsubst %/Makefile,%,$(wildcard $(ROOT)/dv/unit/*/Makefile $(ROOT)/dv/top/Makefile $(ROOT)/dv/track/Makefile))
 SBY_FILES ?= $(wildcard $(ROOT)/formal/*/*.sby)
 
 need_flist = test -f $(FLIST_$(1)) || { echo "$(2) $(1): file list $(FLIST_$(1)) is missing"; exit 1; }
