@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. Each fault below was shown with a concrete case and the plan was changed. A second reading of
 the plan and the requirements found the cases R1 to R5. The last column names the test or run that
-covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>`` or
-``dv/top`` (``top``).
+covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>``,
+``dv/top`` (``top``) or ``dv/track`` (``track``).
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,7 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - Loops off, STEER and loops on while an old dump was still in the loops. The stale loop update replaced the STEER and its state write-back undid LOOPS. A STEER between the pipeline's sampling and its write-back was erased.
      - high
      - Per-channel generation carried with posts and mailbox entries, stale loop work discarded, a loop post never replaces a host post, and the pending register is sampled and cleared in one cycle so a new post always survives.
-     - ``corr::test_loop_posts``, ``corr::test_steer_at_epoch_edge``, ``top::test_steer_at_epoch``, ``loop::test_stale_generation``, ``loop::test_off_steer_on``
+     - ``corr::test_loop_posts``, ``corr::test_steer_at_epoch_edge``, ``top::test_steer_at_epoch``, ``loop::test_stale_generation``, ``loop::test_off_steer_on``, ``track::test_off_steer_on_in_window``
    * - DR3
      - L5 STEER with a slew of 412.75 chips. The fraction carried in a visit that had already stepped and the code landed one chip short.
      - high
@@ -50,12 +50,12 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - Channel steered to +1,500 Hz, then LOOPS. The loop started from zero integrators and lost lock at handover.
      - high
      - Mailbox entries carry the FCWs and the first dump after LOOPS seeds the integrators.
-     - ``loop::test_seed_from_next``
+     - ``loop::test_seed_from_next``, ``track::test_handover_ca``, ``track::test_handover_l5_l2c``
    * - DR8
      - L2C with 20 ms epochs and one epoch of delay gave BnT = 0.3 and the third-order PLL diverged.
      - high
      - The L2C epoch is every 1023 composite chips (1 ms).
-     - ``code::test_all_modes_long``, ``top::test_l2c_cl_wrap_on_cm_epoch``
+     - ``code::test_all_modes_long``, ``top::test_l2c_cl_wrap_on_cm_epoch``, ``track::test_handover_l5_l2c``
    * - DR9
      - A DLL envelope normalized by \|E\|+\|L\| lost half its slope at 35 dB-Hz and the jitter fell 27 to 32% below theory.
      - high
@@ -90,7 +90,7 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - An L5 channel handed to the loops with unknown NH20 phase. The pilot prompt flips with NH20, the mean gain of a pure PLL discriminator is 0.2 and the third-order loop is unstable, so NH20 sync never comes.
      - high
      - Costas PLL and FLL discriminators on the pilot until secondary sync, then the pure PLL.
-     - ``loop::test_nh_sync``
+     - ``loop::test_nh_sync`` (all 20 starting phases), ``track::test_handover_l5_l2c``
    * - R2
      - A closed channel's snapshot bank still held an earlier satellite's values. OPEN landed during the TIC set and the channel got a record of old values under the new TIC.
      - high
@@ -100,7 +100,7 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - STEER then LOOPS before the epoch. The mailbox entry held the FCWs of the finished interval, so the loop seeded from the old Doppler and jumped back 500 Hz.
      - high
      - The entry also carries the FCWs in effect from the epoch sample, after the update applied there, and the loops seed from those.
-     - ``corr::test_mailbox_fcws_at_handover``, ``loop::test_seed_from_next``
+     - ``corr::test_mailbox_fcws_at_handover``, ``loop::test_seed_from_next``, ``track::test_steer_loops_before_epoch``
    * - R4
      - A dump overwrote the mailbox entry while its record was on the bus, and the record mixed two intervals.
      - high
