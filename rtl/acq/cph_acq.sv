@@ -619,4 +619,7 @@ module cph_acq #(
   `CPH_ASSERT_KNOWN(RecordValidKnown, rec_valid_o)
   `CPH_ASSERT_KNOWN(DoneKnown, done_o)
 
+  `CPH_COVER(AbortInCapture, flush && state_q == AcqCapture)
+  `CPH_COVER(AbortInSearch, flush && state_q != AcqCapture)
+
 endmodule

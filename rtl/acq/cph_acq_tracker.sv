@@ -195,4 +195,8 @@ module cph_acq_tracker #(
   `CPH_ASSERT(SortedTop, used_q[1] |-> entry_q[0].value >= entry_q[1].value)
   `CPH_ASSERT(MeanFits, result_valid_o |-> (quotient_q >> CellWidth) == '0)
 
+  `CPH_COVER(
+      SecondAcrossWrap,
+      state_q == TrackSelect && (|far_q) && (DiffWidth'(second_d.bin) > DiffWidth'(entry_q[0].bin) + DiffWidth'(CodeBins / 2) || DiffWidth'(entry_q[0].bin) > DiffWidth'(second_d.bin) + DiffWidth'(CodeBins / 2)))
+
 endmodule

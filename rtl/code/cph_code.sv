@@ -290,4 +290,13 @@ module cph_code
               visit_q.valid && visit_q.init && visit_q.late_prev |-> rsp_d.late == '0)
   `CPH_ASSERT(wrap_to_chip_zero, visit_q.valid && wrap |-> state_d.chip == '0)
 
+  // reload cases
+  `CPH_COVER(
+      xa_short_cycle,
+      visit_q.valid && visit_q.step && !visit_q.init && EnableL5 && visit_q.sig == SigL5 && visit_q.short_last && !visit_q.count_last)
+  // both L2C counts are zero in the epoch step only when CM and CL have just reloaded
+  `CPH_COVER(
+      cl_reload_on_epoch,
+      visit_q.valid && wrap && l2c_visit && visit_q.state.count == '0 && visit_q.state.alt_count == '0)
+
 endmodule

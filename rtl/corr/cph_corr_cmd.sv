@@ -175,6 +175,12 @@ module cph_corr_cmd
   `CPH_ASSERT(apply_needs_post, visit_valid_i && visit_apply_i |-> pending_q[visit_slot_i].valid)
   `CPH_ASSERT(apply_not_restarting, visit_valid_i && visit_apply_i |-> !restart_q[visit_slot_i])
 
+  `CPH_COVER(
+      steer_during_apply,
+      visit_valid_i && visit_apply_i && cmd_valid_i && cmd_slot_i == visit_slot_i && cmd_i.op == ChanSteer)
+  `CPH_COVER(loop_post_stale,
+             post_valid_i && loop_mode_q[post_slot_i] && post_i.gen != gen_q[post_slot_i])
+
   for (genvar s = 0; s < NumSlots; s++) begin : g_check
     // a loop post lives only while its channel is in loop mode
     `CPH_ASSERT(loop_post_in_loop_mode,

@@ -556,4 +556,16 @@ module cph_corr_engine
   `CPH_ASSERT_KNOWN(code_req_known, code_req_o.valid)
   `CPH_ASSERT_KNOWN(snap_valid_known, snap_o.valid)
 
+  // update, slew and restart cases
+  `CPH_COVER(update_applied, dump && s6_q.apply)
+  `CPH_COVER(steer_misses_epoch,
+             s0_visit.dump && cmd_valid_i && cmd_slot_i == s0_slot && cmd_i.op == ChanSteer)
+  `CPH_COVER(slew_ahead_carry, active_q[2] && s2_q.apply && s2_q.slew_carry && !s2_q.slew_chips[31])
+  `CPH_COVER(slew_behind_carry, active_q[2] && s2_q.apply && s2_q.slew_carry && s2_q.slew_chips[31])
+  `CPH_COVER(slew_extra_step, active_q[3] && !s3_q.init && s3_ahead && !s3_q.code_carry)
+  `CPH_COVER(slew_held_step, active_q[3] && !s3_q.init && s3_behind && s3_q.code_carry)
+  `CPH_COVER(tic_on_epoch, commit && s6_q.tic && s6_q.epoch_start)
+  `CPH_COVER(restart_discards_visit,
+             active_q[3] && kill[s3_q.slot] || active_q[6] && kill[s6_q.slot])
+
 endmodule

@@ -118,4 +118,7 @@ module cph_corr_mbox
   `CPH_ASSERT_KNOWN(rec_pending_known, rec_pending_o)
   `CPH_ASSERT_KNOWN(loop_pending_known, loop_pending_o)
 
+  `CPH_COVER(take_racing_dump, wr_valid_i && rec_take_i && rec_slot_i == wr_slot_i)
+  `CPH_COVER(dump_record_lost, wr_lost)
+
 endmodule

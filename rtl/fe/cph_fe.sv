@@ -196,4 +196,7 @@ module cph_fe
   `CPH_ASSERT_KNOWN(BusValidKnown, bus_q.valid)
   `CPH_ASSERT_KNOWN(MarkValidKnown, mark_valid_q)
 
+  `CPH_COVER(StrobeOverrun, sample_strobe_i && !accept)
+  `CPH_COVER(MarkCaptured, mark_edge)
+
 endmodule

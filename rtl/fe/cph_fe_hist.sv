@@ -141,4 +141,6 @@ module cph_fe_hist
   `CPH_ASSERT(ReadyPulse, ready_q |=> !ready_q)
   `CPH_ASSERT(OffIsIdle, clear_q |-> !step_q)
 
+  `CPH_COVER(WindowEnd, end_q)
+
 endmodule

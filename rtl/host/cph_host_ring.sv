@@ -438,4 +438,10 @@ module cph_host_ring
   `CPH_ASSERT_KNOWN(AwValidKnown, awvalid_o)
   `CPH_ASSERT_KNOWN(WValidKnown, wvalid_o)
 
+  // drops and errors
+  `CPH_COVER(RingFullDrop, offer_fire && running && !in_set && !set_start && !fits)
+  `CPH_COVER(TicSetDropped, offer_fire && running && !in_set && set_start && !fits)
+  `CPH_COVER(AxiErrorResponse, b_error)
+  `CPH_COVER(ErrorDrain, b_fire && stop_q)
+
 endmodule

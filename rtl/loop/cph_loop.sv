@@ -237,7 +237,7 @@ module cph_loop #(
       status_q <= '0;
     end else begin
       if (commit) begin
-        seed_q[chan_q] <= 1'b0;
+        seed_q[chan_q]   <= 1'b0;
         status_q[chan_q] <= status_next;
       end
       if (cfg_valid_i) begin
@@ -273,5 +273,8 @@ module cph_loop #(
   `CPH_ASSERT(LoopCoreDoneRun, core_done |-> state_q == LoopRun)
   `CPH_ASSERT_KNOWN(LoopPostValidKnown, post_o.valid)
   `CPH_ASSERT_KNOWN(LoopTakeKnown, take_o)
+
+  `CPH_COVER(LoopPostStale,
+             state_q == LoopCommit && !abort_q && mode_q[chan_q] && gen_q != gen_i[chan_q])
 
 endmodule

@@ -135,4 +135,6 @@ module cph_meas
   `CPH_ASSERT_KNOWN(TicValidKnown, tic_valid_o)
   `CPH_ASSERT_KNOWN(MarkValidKnown, mark_valid_o)
 
+  `CPH_COVER(TicSkipped, skip)
+
 endmodule

@@ -118,4 +118,6 @@ module cph_meas_mark
   `CPH_ASSERT(RecStable, valid_o && !ready_i |=> valid_o && $stable(rec_o))
   `CPH_ASSERT(LostOnlyWhenFull, $changed(lost_q) |-> $past(full))
 
+  `CPH_COVER(MarkLost, mark_valid_i && full)
+
 endmodule

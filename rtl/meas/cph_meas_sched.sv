@@ -245,4 +245,6 @@ module cph_meas_sched
   `CPH_ASSERT_KNOWN(TicNextKnown, tic_next_o)
   `CPH_ASSERT_KNOWN(PpsKnown, pps_q)
 
+  `CPH_COVER(PpsPlaced, tic_now && pps_place)
+
 endmodule

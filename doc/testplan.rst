@@ -1,0 +1,140 @@
+Verification plan
+=================
+
+Every unit is verified by its own cocotb testbench under ``dv/unit/<unit>`` and the whole block by
+the top-level testbench under ``dv/top``. All of them run on Verilator with ``--assert``, use fixed
+seeds and check the design against a model or an independent implementation written from
+:doc:`interface`. The concurrent assertions inside the RTL (``CPH_ASSERT``) check the handshakes,
+FIFOs and invariants of each module in every test.
+
+A test check shows that the outcome was right when a case occurred. A cover point shows that the
+case did occur. Cover points are ``CPH_COVER`` properties placed with the other assertions of the
+module that owns the signals, and they take the naming style of that module's assertions. They are
+counted in the coverage build (``make coverage``), which merges the Verilator coverage of every test
+folder. The target requires every cover point in ``rtl/`` to be hit at least once, besides 90% line
+and branch coverage. A cover point that is never hit is a gap in the tests. It is closed by a test,
+never by removing the cover point.
+
+Tests are named ``folder::test``, where the folder is ``dv/unit/<folder>`` or ``top`` for
+``dv/top``. ``corr::holdoff`` is the random-stimulus run of the update hold-off properties that the
+correlator folder builds from ``formal/corr``.
+
+Scenarios
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - scenario
+     - checked by
+     - cover point (module)
+   * - An update is applied at a dump epoch and reported in the dump record
+     - ``corr::test_mixed_signals``, ``corr::test_steer_at_epoch_edge``, ``top::test_steer_at_epoch``
+     - ``update_applied`` (``cph_corr_engine``)
+   * - A STEER reaching the slot state in the cycle of the epoch visit's first stage misses that epoch
+     - ``corr::test_steer_at_epoch_edge``
+     - ``steer_misses_epoch`` (``cph_corr_engine``)
+   * - A STEER posted in the cycle that clears an applied update stays pending
+     - ``corr::holdoff``
+     - ``steer_during_apply`` (``cph_corr_cmd``)
+   * - A positive slew whose fraction carries into the whole-chip count
+     - ``corr::test_steer_at_epoch_edge``, ``corr::test_mixed_signals``, ``top::test_slews_every_signal``
+     - ``slew_ahead_carry`` (``cph_corr_engine``)
+   * - A negative slew whose fraction carries into the whole-chip count
+     - ``corr::test_mixed_signals``, ``top::test_slews_every_signal``
+     - ``slew_behind_carry`` (``cph_corr_engine``)
+   * - A positive slew steps on a visit without a natural carry
+     - ``corr::test_slew_adds_to_outstanding``, ``corr::test_mixed_signals``
+     - ``slew_extra_step`` (``cph_corr_engine``)
+   * - A negative slew holds the code on a visit with a natural carry
+     - ``corr::test_mixed_signals``, ``top::test_slews_every_signal``
+     - ``slew_held_step`` (``cph_corr_engine``)
+   * - L5 XA reloads at its short-cycle point inside the code period
+     - ``code::test_all_modes_long``, ``top::test_slews_every_signal``
+     - ``xa_short_cycle`` (``cph_code``)
+   * - L2C CL reloads on an epoch at which CM also starts a new period
+     - ``code::test_all_modes_long``, ``top::test_l2c_cl_wrap_on_cm_epoch``
+     - ``cl_reload_on_epoch`` (``cph_code``)
+   * - OPEN or CLOSE discards the visit of the slot that is in flight
+     - ``corr::test_reopen_while_running``, ``corr::test_open_close_leave_loop_mode``, ``top::test_reopen_other_signal``
+     - ``restart_discards_visit`` (``cph_corr_engine``)
+   * - The record writer takes a mailbox entry in the cycle of its dump and gets the old entry
+     - ``corr::test_take_racing_dump``
+     - ``take_racing_dump`` (``cph_corr_mbox``)
+   * - A dump finds the record flag still set, so the older dump record is lost
+     - ``corr::test_take_racing_dump``
+     - ``dump_record_lost`` (``cph_corr_mbox``)
+   * - A loop post of an old generation is dropped by the correlator
+     - ``corr::test_loop_posts``
+     - ``loop_post_stale`` (``cph_corr_cmd``)
+   * - A dump whose generation changed during loop processing gives no post
+     - ``loop::test_stale_generation``
+     - ``LoopPostStale`` (``cph_loop``)
+   * - A TIC falls on an epoch sample and captures chip 0 with the new epoch count
+     - ``top::test_tic_all_channels``, ``corr::test_reopen_while_running``
+     - ``tic_on_epoch`` (``cph_corr_engine``)
+   * - A TIC falls while the previous set is in the record path and is skipped
+     - ``meas::skip_when_busy``
+     - ``TicSkipped`` (``cph_meas``)
+   * - A TIC begins a PPS period and places the edge
+     - ``meas::pps_placement``, ``top::test_pps_offsets``
+     - ``PpsPlaced`` (``cph_meas_sched``)
+   * - A time-mark edge is captured with its sample and cycle
+     - ``fe::time_mark_capture``, ``top::test_time_marks``
+     - ``MarkCaptured`` (``cph_fe``)
+   * - A time mark finds the mark queue full and is lost
+     - ``meas::input_marks``, ``top::test_mark_queue_overrun``
+     - ``MarkLost`` (``cph_meas_mark``)
+   * - A strobe less than nine cycles after the last accepted one is dropped
+     - ``fe::strobe_overrun``, ``top::test_strobe_overrun``
+     - ``StrobeOverrun`` (``cph_fe``)
+   * - A histogram window ends and its counts go to the readout bank
+     - ``fe::window_boundaries``, ``fe::histograms_all_bands``
+     - ``WindowEnd`` (``cph_fe_hist``)
+   * - A record finds the ring full and is dropped
+     - ``host::test_full_ring``, ``top::test_full_ring``
+     - ``RingFullDrop`` (``cph_host_ring``)
+   * - A TIC set does not fit at its first record and is dropped whole
+     - ``host::test_tic_set_dropped_whole``
+     - ``TicSetDropped`` (``cph_host_ring``)
+   * - An AXI write response is SLVERR or DECERR and stops the ring
+     - ``host::test_error_in_tic_set``, ``top::test_error_in_tic_set``
+     - ``AxiErrorResponse`` (``cph_host_ring``)
+   * - Responses still outstanding after the error are drained and counted as dropped
+     - ``host::test_error_in_tic_set``, ``top::test_error_in_tic_set``
+     - ``ErrorDrain`` (``cph_host_ring``)
+   * - The unread count reaches the coalescing threshold before the timeout
+     - ``host::test_coalescing``, ``top::test_coalescing``
+     - ``CoalesceThreshold`` (``cph_host_irq``)
+   * - The coalescing timeout expires below the threshold
+     - ``host::test_coalescing``, ``top::test_coalescing``
+     - ``CoalesceTimeout`` (``cph_host_irq``)
+   * - A status event and a write-one-to-clear of the same bit meet, and the bit stays set
+     - ``host::test_status_collision``
+     - ``SetBeatsClear`` (``cph_host_irq``)
+   * - ACQ_ABORT stops a search during capture
+     - ``acq::test_abort_and_reset``
+     - ``AbortInCapture`` (``cph_acq``)
+   * - ACQ_ABORT stops a search during the correlation passes
+     - ``acq::test_abort_and_reset``
+     - ``AbortInSearch`` (``cph_acq``)
+   * - The second peak lies across the circular wrap of the code bins from the peak
+     - ``acq::test_tracker``
+     - ``SecondAcrossWrap`` (``cph_acq_tracker``)
+
+Notes on the cover points
+-------------------------
+
+Cover points sample at the clock edge with reset and time zero excluded, like the assertions. The
+slew points are taken in the pipeline stage where the fraction carry is added to the whole-chip
+count, so they show the carry itself rather than its later effect on the steps.
+
+``cl_reload_on_epoch`` is taken in the visit that steps into an L2C epoch sample. Both register
+counts are zero there only when CM and CL have both just reloaded. With the lengths firmware loads
+(``SHORT_LEN`` 10230, ``CODE_LEN`` 767250) this happens every 1.5 s, so the tests use shorter
+lengths whose periods meet sooner.
+
+``LoopPostStale`` and ``loop_post_stale`` check the same rule at two places. The loops discard
+their own result when the generation changed during processing, and the correlator drops any
+post that still arrives with an old generation.
