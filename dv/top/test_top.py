@@ -157,12 +157,15 @@ async def test_steer_at_epoch(dut):
     for chan, cfg in chans.items():
         plain = run_model(bench, chan, cfg, starts[chan]).dumps
         epochs = [d.sample for d in plain if d.sample > bench.current_sample() + 150]
-        make_epoch, miss_epoch = epochs[0], epochs[2]
+        make_epoch = epochs[0]
         fcw = cfg.code_fcw
         done, target = await steer_on_edge(bench, chan, cfg, posts[chan], make_epoch, True,
                                            cfg.carr_fcw + 0x1000, fcw + 77, 2.75, wait_states=wait_states)
         if done != target:
             corner_misses.append((chan, "make", done, target))
+        # the first STEER moves every later epoch, so the miss target comes from the model with it
+        steered = run_model(bench, chan, cfg, starts[chan], posts=posts[chan]).dumps
+        miss_epoch = [d.sample for d in steered if d.sample > make_epoch][1]
         done, target = await steer_on_edge(bench, chan, cfg, posts[chan], miss_epoch, False,
                                            cfg.carr_fcw - 0x2000, fcw - 31, -1.5, wait_states=wait_states)
         if done != target:
