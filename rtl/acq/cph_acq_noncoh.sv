@@ -86,6 +86,7 @@ module cph_acq_noncoh #(
 
   `CPH_ASSERT(PortFree, !(valid_i && !first_i && ram_we))
   `CPH_ASSERT(ArrivalSpacing, read_valid_q |-> !valid_i)
+  `CPH_ASSERT(ReadFollowsArrival, read_valid_q |-> $past(valid_i))
   `CPH_ASSERT(NoCellOverflow, sum_valid_q |-> !sum_carry_q)
 
 endmodule

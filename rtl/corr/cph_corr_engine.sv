@@ -555,6 +555,7 @@ module cph_corr_engine
   `CPH_ASSERT(dump_on_epoch, dump |-> s6_q.epoch_start)
   `CPH_ASSERT_KNOWN(code_req_known, code_req_o.valid)
   `CPH_ASSERT_KNOWN(snap_valid_known, snap_o.valid)
+  `CPH_ASSERT(snap_held_between, $changed(snap_q.snap) |-> snap_q.valid)
 
   // update, slew and restart cases
   `CPH_COVER(update_applied, dump && s6_q.apply)

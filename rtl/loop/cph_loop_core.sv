@@ -669,5 +669,6 @@ module cph_loop_core
   `CPH_ASSERT(CoreCordicStartFree, cordic_start |-> !cordic_busy)
   `CPH_ASSERT(CoreRemainderRange, state_q == CoreSeedSet |-> div_remainder < 32'(SecPeriod))
   `CPH_ASSERT_KNOWN(CoreStateKnown, state_q)
+  `CPH_ASSERT(AmpSeedAfterCordic, mul_valid && mul_tag == TagAmp |-> $past(cordic_done_q))
 
 endmodule
