@@ -96,6 +96,7 @@ class Bench:
         self.checked = 0
         self.steps = [0] * NUM_SLOTS
         self.seen = {"early_next": 0, "late_prev": 0, "wrap": 0, "sec_load": 0, "init": 0}
+        self.last_slot = 0
 
     async def reset(self):
         dut = self.dut
@@ -141,10 +142,16 @@ class Bench:
                 self.dut._log.error("slot %d visit %s: expected %s got %s", want.get("slot", -1),
                                     want.get("tag"), want, got)
 
-    async def idle(self):
+    async def idle(self, noise=False):
         await FallingEdge(self.dut.clk_i)
         self.check()
-        self.dut.req_i.value = pack(REQ_FIELDS, {"valid": 0})
+        req = {"valid": 0}
+        if noise:
+            # every field but valid carries something, the slot is the one written back right now
+            req.update(slot=self.last_slot, init=self.rng.getrandbits(1), step=1,
+                       early_next=self.rng.getrandbits(1), late_prev=self.rng.getrandbits(1),
+                       sec_load=self.rng.getrandbits(1), sec_phase=self.rng.randrange(32))
+        self.dut.req_i.value = pack(REQ_FIELDS, req)
         self.expected.append({"valid": 0})
 
     async def visit(self, slot, random_flags=False, sec_load=None, tag=None):
@@ -178,6 +185,7 @@ class Bench:
             self.seen["sec_load"] += 1
         self.dut.req_i.value = pack(REQ_FIELDS, req)
         self.dut.cfg_i.value = self.cfg_words[slot]
+        self.last_slot = slot
         early, prompt, late, chip, sec, wrap, sec_next = model.visit(
             step, early_next, late_prev, sec_load is not None, sec_load or 0)
         self.expected.append({
@@ -363,3 +371,28 @@ async def test_open_replies(dut):
                 await bench.visit(slot, random_flags=True, sec_load=sec_load)
     await bench.drain()
     bench.finish("open replies")
+
+
+@cocotb.test()
+async def test_idle_fields_ignored(dut):
+    """Idle requests with every other field set change no slot, even the one being written back."""
+    bench = Bench(dut, 4)
+    rng = bench.rng
+    rounds = int(os.environ.get("CODE_SHORT_ROUNDS", "6000")) // 4
+    await bench.reset()
+    for slot in range(NUM_SLOTS):
+        bench.configure(slot, random_config(rng), fcw=rng.randrange(1 << 30, 1 << 32),
+                        half_spacing=rng.randrange(SPACING_MIN, SPACING_MAX + 1),
+                        slew_rate=0.05, needed=rounds)
+    for round_index in range(rounds):
+        order = list(range(NUM_SLOTS))
+        if round_index % 2:
+            rng.shuffle(order)
+        for slot in order:
+            await bench.visit(slot)
+            if rng.random() < 0.2:
+                await bench.idle(noise=True)
+        for _ in range(rng.choice((1, 2, 3))):
+            await bench.idle(noise=True)
+    await bench.drain()
+    bench.finish("idle fields ignored")

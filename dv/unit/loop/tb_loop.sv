@@ -131,8 +131,8 @@ module tb_loop;
   assign cfg_valid = py_cfg_valid || hook_cfg_valid;
   assign cfg_chan = hook_cfg_valid ? hook_cfg_chan : py_cfg_chan;
   assign cfg = hook_cfg_valid ? hook_cfg : py_cfg;
-  // the mailbox only changes between bursts, so the read follows take_sel alone
-  always @(take_sel) entry = mbox[take_sel];
+  // the entry is scrambled outside the take cycle, so a copy taken at any other time shows
+  always @(take_sel or take) entry = take ? mbox[take_sel] : ~mbox[take_sel];
 
   initial begin
     done = 1'b0;
@@ -423,7 +423,7 @@ module tb_loop;
         mbox[ch].hdr.flags.loop = from_loop;
         seeding[ch] = dut.seed_q[ch];
       end
-      entry = mbox[take_sel];
+      entry = take ? mbox[take_sel] : ~mbox[take_sel];
 
       // all channels dump in one sample, slot by slot
       expected = 0;

@@ -519,6 +519,30 @@ async def pps_placement(dut):
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
+async def pps_rounding_carry(dut):
+    # near 113.78 samples the rounding of the low half of 9 * offset carries into the high half
+    sc = Scenario(206, 8000)
+    sc.regular_strobes(10)
+    offsets = [(113, 47332, 0), (113, 47400, 1)]
+    # the second arm comes after the third edge of the first, so no edge is pending at the re-arm
+    for k, (offset, frac, width) in zip((5, 3800), offsets):
+        sc.cmds[k] = (1, {"period": 30, "start": 0, "pps_tics": 5, "pps_offset": offset, "pps_frac": frac, "pps_width": width})
+    await reset(dut)
+    trace = await run(dut, sc)
+    tics = check_run(dut, sc, trace)
+    placed = [t for t in tics if t["pps"]]
+    checked = 0
+    for t in placed:
+        cycles, residual = pps_edge(t["cfg"]["pps_offset"], t["cfg"]["pps_frac"])
+        assert cycles == 1024 and residual < 0
+        rise = t["strobe"] + PPS_LATENCY + cycles
+        if rise < len(trace.pps):
+            assert trace.pps[rise] == 1 and trace.pps[rise - 1] == 0, f"no rise in cycle {rise}"
+            checked += 1
+    assert checked >= 2 * len(offsets)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def streaming_500_cycles(dut):
     sc = Scenario(205, 3000)
     sc.regular_strobes(10)
