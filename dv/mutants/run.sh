@@ -86,6 +86,9 @@ run_one() {
   if [[ $rc == 124 || $rc == 137 ]]; then
     # a wall-clock limit is no kill, only the testbench's own cycle watchdog is
     status="timeout"
+  elif [[ -z $results ]] && grep -q 'Assertion failed' "$dir/run.log"; then
+    # an assertion stopped a simulation that writes no results file
+    status="killed (assertion)"
   elif [[ -z $results ]]; then
     status="build error"
   elif ! grep -q '<testcase ' <<< "$results"; then
@@ -94,6 +97,26 @@ run_one() {
     status=killed
   else
     status=survived
+  fi
+  # a survivor with an equivalence file (top module, then sources relative to rtl/) goes to eqy
+  local equiv=$root/dv/mutants/equiv/$id
+  if [[ $status == survived && -f $equiv ]]; then
+    read -r top sources < "$equiv"
+    local side
+    {
+      for side in gold:$root/rtl gate:$dir/rtl; do
+        echo "[${side%%:*}]"
+        echo "read_slang -DSYNTHESIS -I${side#*:}/common $(for f in $sources; do printf '%s ' "${side#*:}/$f"; done)--top $top"
+        echo "prep -top $top"
+        echo "memory_map"
+        echo
+      done
+      printf '[strategy sat]\nuse sat\ndepth 5\n'
+    } > "$dir/equiv.eqy"
+    if (cd "$dir" && timeout "$limit" eqy -f equiv.eqy > eqy.log 2>&1) &&
+      grep -q 'Successfully proved designs equivalent' "$dir/equiv/equiv.log" "$dir/eqy.log" 2> /dev/null; then
+      status="equivalent (eqy)"
+    fi
   fi
   echo "$status" > "$dir/status"
   rm -rf "$dir/build"
@@ -145,6 +168,7 @@ printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 # results
 status=0
 killed=0
+equivalent=0
 survived=0
 results=$out/results.tsv
 printf 'id\tunit\tkind\ttest\tresult\n' > "$results"
@@ -154,6 +178,7 @@ for id in "${ids[@]}"; do
   reason=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waived_file" 2>/dev/null || true)
   case $result in
     killed*) killed=$((killed + 1)) ;;
+    equivalent*) equivalent=$((equivalent + 1)) ;;
     survived)
       survived=$((survived + 1))
       if [[ -n $reason ]]; then
@@ -168,7 +193,7 @@ for id in "${ids[@]}"; do
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$(field "$id" 2)" "$(field "$id" 5)" "$testname" "$result" >> "$results"
   printf '%-6s %-6s %-8s %-40s %s\n' "$id" "$(field "$id" 2)" "$(field "$id" 5)" "$testname" "$result"
 done
-echo "mutants: $killed killed, $survived survived, $((${#ids[@]} - killed - survived)) gone or not built (table $results)"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $((${#ids[@]} - killed - equivalent - survived)) gone or not built (table $results)"
 if [[ $((killed + survived)) -eq 0 ]]; then
   echo "mutants: no mutant was built and run"
   status=1
