@@ -1,6 +1,15 @@
 RTL_DIR ?= $(abspath ../../rtl)
 BUILD_DIR ?= $(abspath ../../build/track)
 
+# coverage build
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+COMPILE_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(SIM_BUILD)/coverage.dat
+endif
+# cocotb reads COVERAGE from the environment as its own python coverage switch
+unexport COVERAGE
+
 DV_DIR := $(abspath ..)
 
 TOPLEVEL_LANG = verilog
