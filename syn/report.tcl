@@ -47,4 +47,17 @@ foreach name $::env(CORNERS) {
     puts "$stage $::env(DESIGN_NAME) $name: worst setup slack $slack ps"
   }
 }
+
+# Before placement the netlist has no buffer trees, so a wide enable net on a small gate shows a
+# delay that placement repairs. The figure after repair_design (resizing and buffering, no wire
+# load yet) is the one that judges the logic depth.
+if { $stage == "synth" } {
+  repair_design
+  foreach name $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $name -group_path_count 1]
+    set slack [sta::format_time [[lindex $paths 0] slack] 1]
+    report_checks -path_delay max -from $starts -to $ends -corner $name
+    puts "$stage $::env(DESIGN_NAME) $name after repair_design: worst setup slack $slack ps"
+  }
+}
 puts "$stage $::env(DESIGN_NAME): $cells cells, area $area um^2"
