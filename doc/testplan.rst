@@ -2,7 +2,7 @@ Verification plan
 =================
 
 Every unit is verified by its own cocotb testbench under ``dv/unit/<unit>`` and the whole block by
-the top-level testbench under ``dv/top``. All of them run on Verilator with ``--assert``, use fixed
+the top-level testbench under ``dv/top``, whose closed-loop tracking tests sit in ``dv/track``. All of them run on Verilator with ``--assert``, use fixed
 seeds and check the design against a model or an independent implementation written from
 :doc:`interface`. The concurrent assertions inside the RTL (``CPH_ASSERT``) check the handshakes,
 FIFOs and invariants of each module in every test.
@@ -15,8 +15,8 @@ folder. The target requires every cover point in ``rtl/`` to be hit at least onc
 and branch coverage. A cover point that is never hit is a gap in the tests. It is closed by a test,
 never by removing the cover point.
 
-Tests are named ``folder::test``, where the folder is ``dv/unit/<folder>`` or ``top`` for
-``dv/top``. ``corr::holdoff`` is the random-stimulus run of the update hold-off properties that the
+Tests are named ``folder::test``, where the folder is ``dv/unit/<folder>``, ``top`` for ``dv/top``
+or ``track`` for ``dv/track``. ``corr::holdoff`` is the random-stimulus run of the update hold-off properties that the
 correlator folder builds from ``formal/corr``.
 
 Scenarios
