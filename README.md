@@ -71,7 +71,7 @@ the acquisition engine, the test plan and the design review.
 | DLL code jitter, 35 to 50 dB-Hz (DLL 1 Hz, 1 chip) | within 15% of theory | within 8.5% for C/A and L5 | same tests |
 | 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,492 cycles | `make test`, `dv/unit/loop` test_jitter_ca |
 | search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
-| detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model, RTL bit-exact on three of them | `make test`, `dv/unit/acq` test_detection_rate |
+| detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model, the RTL bit-exact with it on two of them and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | synthesis, default build | 360 MHz at the slow corner | 784,390 cells, 122,169 µm², worst setup slack +599 ps at the slow corner and +1,301 ps at the fast corner, before placement | `make synth` |
 | coverage | 90% of lines and branches | 98.8% of lines, 97.1% of branches, 31 of 31 cover points hit | `make coverage` |
 | planted faults | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy, 1 waived | `make mutants` |
@@ -98,7 +98,7 @@ Each cell is measured / theory, over 36 channels with independent noise and 2,00
 | The DLL keeps the rounding error of the posted code FCW as a steady code lag of up to about 1.2e-3 chip | error-feedback rounding of the code FCW is not built |
 | Loop coherent lengths above 1 ms are implemented but not exercised by the loop testbench | the jitter targets are specified at 1 ms |
 | The pilot polarity found at NH20 sync is not reported in `LOOP_STATUS` | the register has no field for it yet, so firmware cannot see the half-cycle ambiguity of the L5 pilot |
-| The 95% detection figure is computed on the bit-exact acquisition model | one RTL search costs 5.4 M cycles, so the RTL is checked bit-exact against the model on three seeds and on the full 21 × 4,000 search |
+| The 95% detection figure is computed on the bit-exact acquisition model | one RTL search costs 5.4 M cycles, so the RTL is checked bit-exact against the model on two seeds and on the full 21 × 4,000 search |
 | The proofs are bounded | chip continuity to depth 20 and update hold-off to depth 40 (`make formal`) |
 | One planted fault is waived and two are proved equivalent | m10 pads bits that only an illegal secondary index reaches (reason in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, proved by eqy |
 | `rtl/loop/cph_loop_core.sv` is 673 lines | a little over the split rule of about 600 lines of logic; the rest is the sequencer and the shared arithmetic operands |
