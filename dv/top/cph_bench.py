@@ -263,3 +263,10 @@ def run_model(bench, chan, cfg, start, stop=None, posts=(), tics=(), loop_mode=F
     model = ChannelModel(cfg, start, stop, chan=chan, loop_mode=loop_mode)
     return model.run(bench.samples_i, bench.samples_q, posts=posts, tics=tics, trace=trace)
 
+
+def check(problems, log=None, shown=None):
+    """Logs the problems (the first `shown` of them) and fails the test if there are any."""
+    if log is not None:
+        for p in problems[:shown]:
+            log.error(p)
+    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"

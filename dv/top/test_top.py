@@ -3,7 +3,7 @@ import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
 import cph_records
-from cph_bench import Bench, compare_dumps, dumps_by_channel, run_model
+from cph_bench import Bench, check, compare_dumps, dumps_by_channel, run_model
 from cph_cases import FAST_CA, FAST_L5, ca, l2c, l5, mixed_channels
 from cph_chan import Update
 from cph_codes import CA_G2_DELAY, SIG_CA, ca_g2_init
@@ -15,10 +15,6 @@ def steer_update(carr, code, slew=0, coh=None, sec=None):
     whole, frac = slew_words(slew)
     whole = whole - (1 << 32) if whole & (1 << 31) else whole
     return Update(carr, code, slew_chips=whole, slew_frac=frac, coh=coh, sec=sec)
-
-
-def check(problems):
-    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
 
 
 async def open_all(bench, cfgs, chans=None):
@@ -322,9 +318,7 @@ async def test_tic_all_channels(dut):
     assert run_model(bench, 0, cfgs[0], starts[0], tics=[tic_sample]).snaps[0].chip == 0
     latency = int(dut.last_bvalid_cycle.value) - bench.strobe_cycle(tic_sample)
     bench.log.info("TIC set of 37 records complete %d cycles after the TIC strobe", latency)
-    for p in problems[:10]:
-        bench.log.error(p)
-    check(problems)
+    check(problems, bench.log, 10)
     assert latency <= 500, f"TIC set took {latency} cycles"
 
 

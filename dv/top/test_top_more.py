@@ -4,7 +4,7 @@ from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
 
 import cph_acq
 import cph_records
-from cph_bench import PERIOD_NS, Bench, compare_dumps, dumps_by_channel, run_model
+from cph_bench import PERIOD_NS, Bench, check, compare_dumps, dumps_by_channel, run_model
 from cph_cases import FAST_CA, FAST_L5, ca, l2c, l5
 from cph_chan import Update
 from cph_codes import CA_G2_DELAY, SIG_CA, ca_g2_init
@@ -15,10 +15,6 @@ from cph_synth import Satellite, carr_fcw, code_fcw, random_samples, synthesize
 
 MARK_SATURATION = 255
 PPS_LATENCY = 4
-
-
-def check(problems):
-    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
 
 
 def steer_update(carr, code, slew=0, coh=None, sec=None):
@@ -144,9 +140,7 @@ async def test_time_marks(dut):
                             f"{mark.mark_index} rx_time {mark.rx_time} cycle {mark.cycle} lost {mark.lost}"
                             f" tail {record.beats[4:]}, expected index {index} rx_time {want[0]}"
                             f" cycle {want[1]}")
-    for p in problems:
-        bench.log.error(p)
-    check(problems)
+    check(problems, bench.log)
 
 
 @cocotb.test()
@@ -214,9 +208,7 @@ async def test_mark_queue_overrun(dut):
             problems.append(f"mark {mark.mark_index}: rx_time {mark.rx_time} cycle {mark.cycle} lost "
                             f"{mark.lost}, expected {want[0]} {want[1]} lost {missing}")
     bench.log.info("mark indices written %s", indices)
-    for p in problems:
-        bench.log.error(p)
-    check(problems)
+    check(problems, bench.log)
 
 
 # interrupts
@@ -397,9 +389,7 @@ async def test_irq_sources(dut):
     dumps = [cph_records.decode(r) for r in await drv.read_records() if r.rtype == cph_records.REC_DUMP]
     if not any(d.lost for d in dumps):
         problems.append("no dump record carries the lost flag")
-    for p in problems:
-        bench.log.error(p)
-    check(problems)
+    check(problems, bench.log)
 
 
 
@@ -432,9 +422,7 @@ async def test_clear_after_ring_rd(dut):
         if status >> ST_RECORD & 1 or int(dut.irq.value):
             problems.append(f"clear {done[1] - done[0]} cycles after RING_RD left STATUS {status:#x}")
             await drv.write(REG["STATUS"], 1 << ST_RECORD)
-    for p in problems:
-        bench.log.error(p)
-    check(problems)
+    check(problems, bench.log)
 
 
 # PPS
@@ -499,9 +487,7 @@ async def test_pps_offsets(dut):
         got = (mark.tic_index, mark.rx_time, mark.pps, mark.residual, mark.flags, mark.count)
         if got != want:
             problems.append(f"TIC {index}: (index, rx_time, pps, residual, flags, count) {got}, expected {want}")
-    for p in problems:
-        bench.log.error(p)
-    check(problems)
+    check(problems, bench.log)
 
 
 @cocotb.test()
@@ -577,9 +563,7 @@ async def test_pps_ring_stopped(dut):
     for mark in marks:
         if mark.skipped > skipped_total:
             problems.append(f"TIC {mark.tic_index} reports {mark.skipped} skipped")
-    for p in problems[:10]:
-        bench.log.error(p)
-    check(problems)
+    check(problems, bench.log, 10)
 
 
 
@@ -624,9 +608,7 @@ async def test_tic_index_rearm(dut):
         problems.append(f"TIC records (rx_time, index, pps) {got}, expected {want}")
     if log.pulses != expected:
         problems.append(f"pps_o pulses {log.pulses}, expected {expected}")
-    for p in problems:
-        bench.log.error(p)
-    check(problems)
+    check(problems, bench.log)
 
 
 # coherent length and secondary index
@@ -896,6 +878,4 @@ async def test_acq_commands(dut):
         problems.append("an aborted capture wrote acquisition records")
     if await drv.reg("DROP_ACQ"):
         problems.append("acquisition records dropped")
-    for p in problems:
-        bench.log.error(p)
-    check(problems)
+    check(problems, bench.log)
