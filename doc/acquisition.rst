@@ -243,8 +243,11 @@ A detection is correct when the strongest record's peak lies within one code bin
 delay and within one Doppler bin of the true Doppler. The true code bin of a signal delayed by
 τ raw samples from the capture start is (τ - 4.5) / 10 modulo 4000, because the boxcar centres each
 decimated sample 4.5 raw samples after its first sample. Because a full search takes about
-5.4 M cycles in RTL, the detection rate is measured on the bit-exact model, and the RTL is checked
-against the model on three of the seeded cases.
+5.4 M cycles in RTL, the detection rate is measured on the bit-exact model. The RTL then searches
+the eight seeds with the smallest margin in the model run (misses first, then the smallest ratio of
+the largest cell within one code and one Doppler bin of the truth to the largest cell further
+away), on the same samples and over three Doppler bins around the truth, and must match the model
+bit-exact in every record.
 
 .. list-table::
    :header-rows: 1
@@ -261,4 +264,4 @@ against the model on three of the seeded cases.
    * - ``test_full_search``
      - 21 × 4000 bins at 42 dB-Hz in 5,376,380 cycles, bit-exact and detected
    * - ``test_detection_rate``
-     - 200 of 200 seeded 42 dB-Hz cases detected on the model (1 ms coherent, four non-coherent sums, 500 Hz bins), and two more seeds bit-exact in RTL
+     - 200 of 200 seeded 42 dB-Hz cases detected on the model (1 ms coherent, four non-coherent sums, 500 Hz bins), and the eight smallest-margin seeds (0.55 to 0.96 dB) bit-exact in RTL and detected

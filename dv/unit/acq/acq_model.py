@@ -113,13 +113,16 @@ def track(values):
     }
 
 
-def search(snap_i, snap_q, g2_init, dopp_start, dopp_step, dopp_count, coh, ncoh):
-    """One result per Doppler bin, in record order."""
+def search(snap_i, snap_q, g2_init, dopp_start, dopp_step, dopp_count, coh, ncoh, cells_out=None):
+    """One result per Doppler bin, in record order, and the cells of each bin into cells_out."""
     coh, intervals, bins = effective(coh, ncoh, dopp_count)
     results = []
     for d in range(bins):
         fcw = (dopp_start + d * dopp_step) & 0xFFFFFFFF
-        result = track(cells(snap_i, snap_q, g2_init, fcw, coh, intervals))
+        values = cells(snap_i, snap_q, g2_init, fcw, coh, intervals)
+        if cells_out is not None:
+            cells_out.append(values)
+        result = track(values)
         result.update(index=d, bins=bins, fcw=fcw, last=(d == bins - 1))
         results.append(result)
     return results

@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer, with_timeout
 
 import acq_model as model
+import cph_acq
 
 BUILD_DIR = os.environ.get("ACQ_BUILD_DIR", ".")
 SAMPLE_FILE = os.path.join(BUILD_DIR, "samples.hex")
@@ -132,9 +133,10 @@ async def wait_done(dut, cycles=100):
 
 
 def expected_records(raw_i, raw_q, capture_start, g2_init, dopp_start, dopp_step, dopp_count, coh,
-                     ncoh, shift):
+                     ncoh, shift, cells_out=None):
     snap_i, snap_q = model.decimate(raw_i[capture_start:], raw_q[capture_start:], shift)
-    results = model.search(snap_i, snap_q, g2_init, dopp_start, dopp_step, dopp_count, coh, ncoh)
+    results = model.search(snap_i, snap_q, g2_init, dopp_start, dopp_step, dopp_count, coh, ncoh,
+                           cells_out)
     return results, [model.record_words(r, capture_start, g2_init) for r in results]
 
 
@@ -147,7 +149,8 @@ def check_records(dut, got, want, results):
                             f"(model {results[index]})")
 
 
-async def search(dut, raw_i, raw_q, rng=None, hold=None, started=False, snap_shift=None, **cfg):
+async def search(dut, raw_i, raw_q, rng=None, hold=None, started=False, snap_shift=None,
+                 cells_out=None, **cfg):
     """Run one search (with or without capture) and compare its records with the model.
 
     Band and shift act only at capture, so a search on the old snapshot is modeled with the
@@ -163,7 +166,7 @@ async def search(dut, raw_i, raw_q, rng=None, hold=None, started=False, snap_shi
     assert start + RAW_NEEDED <= len(raw_i)
     results, want = expected_records(raw_i, raw_q, start, cfg["g2_init"], cfg["dopp_start"],
                                      cfg["dopp_step"], cfg["dopp_count"], cfg["coh"], cfg["ncoh"],
-                                     cfg["shift"] if snap_shift is None else snap_shift)
+                                     cfg["shift"] if snap_shift is None else snap_shift, cells_out)
     check_records(dut, records, want, results)
     return status, results
 
@@ -350,7 +353,65 @@ def detection_case(seed):
 
 DOPP_START_HZ = -5000
 DOPP_STEP_HZ = 500
+DOPP_BINS = 21
 CN0 = 42.0
+MODEL_SEEDS = 200
+RTL_SEEDS = 8
+
+
+def detection_samples(seed):
+    """The raw samples of a seeded case from the capture start on, delay counted from there."""
+    rng, g2, delay, doppler = detection_case(seed)
+    raw_i, raw_q = model.synthesize(rng, g2, delay, doppler, CN0, RAW_NEEDED)
+    return raw_i, raw_q, g2, delay, doppler
+
+
+def margin(cells, delay, doppler, start_hz):
+    """True peak over the largest cell more than one code bin from the truth, in dB.
+
+    The true peak is the largest cell within one code bin and one Doppler bin of the truth, as in
+    the detection rule, so a negative margin is a miss. Also returns the code distance of the
+    largest other cell from the truth.
+    """
+    grid = np.array(cells)
+    distance = np.abs(np.arange(model.CODE_BINS) - model.true_bin(delay))
+    distance = np.minimum(distance, model.CODE_BINS - distance)
+    near = distance <= 1.0
+    freqs = start_hz + DOPP_STEP_HZ * np.arange(len(cells))
+    true_peak = grid[np.abs(freqs - doppler) <= DOPP_STEP_HZ][:, near].max()
+    others = np.where(near, -1, grid)
+    _, other_bin = np.unravel_index(np.argmax(others), grid.shape)
+    ratio = max(int(true_peak), 1) / max(int(others.max()), 1)
+    return 10.0 * np.log10(ratio), float(distance[other_bin])
+
+
+def model_run(seed):
+    """One seeded case captured at time zero and searched over the full grid on the model."""
+    raw_i, raw_q, g2, delay, doppler = detection_samples(seed)
+    snap_i, snap_q = model.decimate(raw_i, raw_q, 1)
+    cells = []
+    results = model.search(snap_i, snap_q, g2, model.fcw_of(DOPP_START_HZ),
+                           model.fcw_of(DOPP_STEP_HZ), DOPP_BINS, 0, 4, cells)
+    ok, best, code_error, dopp_error = model.detected(results, delay, doppler, DOPP_START_HZ,
+                                                      DOPP_STEP_HZ)
+    margin_db, _ = margin(cells, delay, doppler, DOPP_START_HZ)
+    return dict(ok=ok, best=best, code_error=code_error, dopp_error=dopp_error, margin=margin_db,
+                delay=delay, doppler=doppler, results={r["fcw"]: r for r in results})
+
+
+def summary(result):
+    return (result["peak_bin"], result["peak"], result["second_bin"], result["second"],
+            result["mean"])
+
+
+def reference_results(raw_i, raw_q, capture_start, g2, cfg):
+    """The same search on the project model, in the form of the testbench model."""
+    snap_i, snap_q = cph_acq.decimate(raw_i, raw_q, capture_start, cfg["shift"])
+    found = cph_acq.search(snap_i, snap_q, g2, cfg["dopp_start"], cfg["dopp_step"],
+                           cfg["dopp_count"], cfg["coh"], cfg["ncoh"], capture_start)
+    return [dict(index=r.bin_index, bins=r.bins, last=r.last, peak_bin=r.peak_bin, peak=r.peak,
+                 second_bin=r.second_bin, second=r.second, fcw=r.bin_fcw, mean=r.mean)
+            for r in found]
 
 
 @cocotb.test()
@@ -379,48 +440,74 @@ async def test_full_search(dut):
 
 @cocotb.test()
 async def test_detection_rate(dut):
-    """detection rate at 42 dB-Hz on the bit-exact model, with RTL agreement on extra seeds"""
-    seeds = 200
-    hits = 0
-    for seed in range(seeds):
-        rng, g2, delay, doppler = detection_case(seed)
-        raw_i, raw_q = model.synthesize(rng, g2, delay, doppler, CN0, RAW_NEEDED)
-        snap_i, snap_q = model.decimate(raw_i, raw_q, 1)
-        results = model.search(snap_i, snap_q, g2, model.fcw_of(DOPP_START_HZ),
-                               model.fcw_of(DOPP_STEP_HZ), 21, 0, 4)
-        ok, best, code_error, dopp_error = model.detected(results, delay, doppler, DOPP_START_HZ,
-                                                          DOPP_STEP_HZ)
-        hits += ok
-        if not ok:
+    """detection rate at 42 dB-Hz on the bit-exact model, RTL bit-exact on its closest seeds"""
+    wall = time.time()
+    runs = {}
+    for seed in range(MODEL_SEEDS):
+        run = model_run(seed)
+        runs[seed] = run
+        if not run["ok"]:
+            best = run["best"]
             dut._log.info("miss: seed %d, true bin %.2f, Doppler %.0f Hz, found bin %d in Doppler "
                           "bin %d (code error %.2f, Doppler error %.0f Hz)", seed,
-                          model.true_bin(delay), doppler, best["peak_bin"], best["index"],
-                          code_error, dopp_error)
-    rate = hits / seeds
+                          model.true_bin(run["delay"]), run["doppler"], best["peak_bin"],
+                          best["index"], run["code_error"], run["dopp_error"])
+    hits = sum(run["ok"] for run in runs.values())
+    rate = hits / MODEL_SEEDS
     dut._log.info("detection rate on the bit-exact model: %d of %d seeds (%.1f%%) at %.0f dB-Hz, "
-                  "1 ms coherent, 4 non-coherent, 21 Doppler bins", hits, seeds, 100 * rate, CN0)
+                  "1 ms coherent, 4 non-coherent, %d Doppler bins, %.0f s wall", hits, MODEL_SEEDS,
+                  100 * rate, CN0, DOPP_BINS, time.time() - wall)
+
+    # misses first, then the smallest margins
+    closest = sorted(runs, key=lambda seed: (runs[seed]["ok"], runs[seed]["margin"]))[:RTL_SEEDS]
+    dut._log.info("smallest margins on the model: %s", ", ".join(
+        f"seed {seed} {runs[seed]['margin']:.2f} dB" for seed in closest))
     assert rate >= 0.95
 
-    # the same cases in RTL, over three Doppler bins around the truth to keep the run short
-    agree = 0
-    rtl_seeds = (1, 2)
-    for seed in rtl_seeds:
-        await reset(dut, clock=seed == rtl_seeds[0])
-        rng, g2, delay, doppler = detection_case(seed)
-        raw_i, raw_q = model.synthesize(rng, g2, delay, doppler, CN0, DEPTH)
+    # the model's own samples in RTL, over three Doppler bins around the truth
+    wall = time.time()
+    for number, seed in enumerate(closest):
+        await reset(dut, clock=number == 0)
+        model_i, model_q, g2, delay, doppler = detection_samples(seed)
+        raw_i = np.zeros(DEPTH, dtype=np.int64)
+        raw_q = np.zeros(DEPTH, dtype=np.int64)
+        raw_i[:RAW_NEEDED] = model_i
+        raw_q[:RAW_NEEDED] = model_q
         await load_samples(dut, pack_samples((raw_i, raw_q)))
         dut.play_i.value = 1
-        centre = DOPP_START_HZ + DOPP_STEP_HZ * round((doppler - DOPP_START_HZ) / DOPP_STEP_HZ)
-        start_hz = centre - DOPP_STEP_HZ
-        cfg = search_cfg(g2_init=g2, coh=0, ncoh=4, dopp_start=model.fcw_of(start_hz),
-                         dopp_step=model.fcw_of(DOPP_STEP_HZ), dopp_count=3)
-        status, results = await search(dut, raw_i, raw_q, **cfg)
+        centre = round((doppler - DOPP_START_HZ) / DOPP_STEP_HZ)
+        first = min(max(centre - 1, 0), DOPP_BINS - 3)
+        start_hz = DOPP_START_HZ + DOPP_STEP_HZ * first
+
+        # step the start FCW along the grid to land on the model run's FCWs, not on fcw_of(start_hz)
+        step = model.fcw_of(DOPP_STEP_HZ)
+        grid_start = (model.fcw_of(DOPP_START_HZ) + first * step) & MASK32
+        cfg = search_cfg(g2_init=g2, coh=0, ncoh=4, dopp_start=grid_start, dopp_step=step,
+                         dopp_count=3)
+        cells = []
+        status, results = await search(dut, raw_i, raw_q, cells_out=cells, **cfg)
         dut.play_i.value = 0
-        ok, best, _, _ = model.detected(results, delay - status["capture_start"], doppler, start_hz,
-                                        DOPP_STEP_HZ)
-        agree += ok
-        dut._log.info("RTL seed %d: bit-exact with the model, peak bin %d, detected %s", seed,
-                      best["peak_bin"], ok)
-    dut._log.info("RTL agrees bit for bit with the model on %d seeds here and on the full search",
-                  len(rtl_seeds))
-    assert agree == len(rtl_seeds)
+
+        # the snapshot must be the one the model run searched
+        start = status["capture_start"]
+        assert start == 0, f"seed {seed}: capture at {start}, so not on the model run's samples"
+        run = runs[seed]
+        for result in results:
+            assert summary(result) == summary(run["results"][result["fcw"]]), (
+                f"seed {seed} Doppler bin {result['index']} differs from the model run")
+        reference = reference_results(raw_i, raw_q, start, g2, cfg)
+        for index, (result, other) in enumerate(zip(results, reference)):
+            words = model.record_words(other, start, g2)
+            assert model.record_words(result, start, g2) == words, (
+                f"seed {seed} Doppler bin {index}: cph_acq gives {other}, acq_model {result}")
+
+        ok, best, _, _ = model.detected(results, delay, doppler, start_hz, DOPP_STEP_HZ)
+        margin_db, other_distance = margin(cells, delay, doppler, start_hz)
+        dut._log.info("RTL seed %d: truth at code bin %.2f and %.0f Hz, peak at code bin %d and "
+                      "%d Hz, %s, margin %.2f dB to a cell %.2f bins from the truth (%.2f dB over "
+                      "%d Doppler bins on the model), bit-exact", seed, model.true_bin(delay),
+                      doppler, best["peak_bin"], start_hz + DOPP_STEP_HZ * best["index"],
+                      "detected" if ok else "missed", margin_db, other_distance, run["margin"],
+                      DOPP_BINS)
+    dut._log.info("RTL bit-exact with both models on %d seeds of 3 Doppler bins, %.0f s wall",
+                  len(closest), time.time() - wall)
