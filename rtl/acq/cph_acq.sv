@@ -101,7 +101,8 @@ module cph_acq #(
   tag_t issue_tag;
 
   // sample pipeline
-  logic b_valid_q, b_fresh_q;
+  logic b_valid_q;
+  logic b_fresh_q;
   logic [1:0] b_lane_q;
   logic [2:0] b_sector_q;
   tag_t b_tag_q;
@@ -112,10 +113,13 @@ module cph_acq #(
   logic [2:0] c_sector_q;
   tag_t c_tag_q;
   logic d_valid_q;
-  logic signed [XWidth-1:0] d_x_i_q, d_x_q_q;
+  logic signed [XWidth-1:0] d_x_i_q;
+  logic signed [XWidth-1:0] d_x_q_q;
   tag_t d_tag_q;
-  logic signed [XWidth-1:0] wipe_i, wipe_q;
-  pass_ctx_t issue_ctx, cells_ctx_q;
+  logic signed [XWidth-1:0] wipe_i;
+  logic signed [XWidth-1:0] wipe_q;
+  pass_ctx_t issue_ctx;
+  pass_ctx_t cells_ctx_q;
 
   // snapshot memory
   logic cap_start;
@@ -127,17 +131,26 @@ module cph_acq #(
   logic [31:0] snap_rdata;
 
   // correlators and drain
-  logic fill, fill_chip, replica_ready, replica_chip;
+  logic fill;
+  logic fill_chip;
+  logic replica_ready;
+  logic replica_chip;
   logic dump_q;
-  logic dump_first_q, dump_last_q;
+  logic dump_first_q;
+  logic dump_last_q;
   pass_ctx_t drain_ctx_q;
-  logic drain_first_q, drain_last_q;
-  logic drain_active_q, drain_odd_q;
+  logic drain_first_q;
+  logic drain_last_q;
+  logic drain_active_q;
+  logic drain_odd_q;
   logic [IndexWidth-1:0] drain_index_q;
   logic drain_tick;
-  logic signed [AccWidth-1:0] bank_i, bank_q;
+  logic signed [AccWidth-1:0] bank_i;
+  logic signed [AccWidth-1:0] bank_q;
 
-  logic mag_valid, mag_first, mag_last;
+  logic mag_valid;
+  logic mag_first;
+  logic mag_last;
   logic [IndexWidth-1:0] mag_index;
   logic [CellWidth-1:0] mag;
   logic nc_valid;
@@ -146,12 +159,18 @@ module cph_acq #(
   logic [BinWidth:0] nc_bin;
 
   // tracker and record
-  logic trk_valid_q, trk_start_q, trk_final_q;
-  logic [ BinWidth-1:0] trk_bin_q;
+  logic trk_valid_q;
+  logic trk_start_q;
+  logic trk_final_q;
+  logic [BinWidth-1:0] trk_bin_q;
   logic [CellWidth-1:0] trk_value_q;
-  logic trk_busy, trk_result;
-  logic [BinWidth-1:0] peak_bin, second_bin;
-  logic [CellWidth-1:0] peak, second, mean;
+  logic trk_busy;
+  logic trk_result;
+  logic [BinWidth-1:0] peak_bin;
+  logic [BinWidth-1:0] second_bin;
+  logic [CellWidth-1:0] peak;
+  logic [CellWidth-1:0] second;
+  logic [CellWidth-1:0] mean;
   logic [DoppWidth-1:0] rec_dopp_q;
   logic [31:0] rec_fcw_q;
   logic rec_valid_q;
@@ -358,7 +377,10 @@ module cph_acq #(
   assign word = b_fresh_q ? snap_rdata : word_q;
 
   always_comb begin
-    logic signed [XWidth-1:0] cosine, sine, in_i, in_q;
+    logic signed [XWidth-1:0] cosine;
+    logic signed [XWidth-1:0] sine;
+    logic signed [XWidth-1:0] in_i;
+    logic signed [XWidth-1:0] in_q;
     cosine = XWidth'(cos_of(c_sector_q));
     sine   = XWidth'(sin_of(c_sector_q));
     in_i   = XWidth'(c_sample_q.i);

@@ -25,7 +25,8 @@ module cph_acq_bank #(
   logic [Correlators:0] shadow;
   logic signed [Correlators:0][AccWidth-1:0] chain_i;
   logic signed [Correlators:0][AccWidth-1:0] chain_q;
-  logic signed [XWidth-1:0] x_i_neg, x_q_neg;
+  logic signed [XWidth-1:0] x_i_neg;
+  logic signed [XWidth-1:0] x_q_neg;
   logic unused_tail;
 
   // the wiped sample is at most 24 in magnitude, so the negation cannot overflow

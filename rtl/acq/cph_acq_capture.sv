@@ -27,15 +27,19 @@ module cph_acq_capture #(
   logic active_q;
   logic started_q;
   logic [3:0] phase_q;
-  logic signed [SumWidth-1:0] sum_i_q, sum_q_q;
+  logic signed [SumWidth-1:0] sum_i_q;
+  logic signed [SumWidth-1:0] sum_q_q;
   logic decimated_q;
-  logic signed [SumWidth-1:0] dec_i_q, dec_q_q;
+  logic signed [SumWidth-1:0] dec_i_q;
+  logic signed [SumWidth-1:0] dec_q_q;
   logic [1:0] lane_q;
   logic [31:0] word_q;
   logic write_q;
   logic [AddrWidth-1:0] addr_q;
-  logic signed [SumWidth-1:0] next_i, next_q;
-  logic signed [SumWidth-1:0] shifted_i, shifted_q;
+  logic signed [SumWidth-1:0] next_i;
+  logic signed [SumWidth-1:0] next_q;
+  logic signed [SumWidth-1:0] shifted_i;
+  logic signed [SumWidth-1:0] shifted_q;
   logic [7:0] packed_sample;
   logic last_word;
 

@@ -27,10 +27,14 @@ module cph_acq_cell #(
   logic live_q;
   logic shadow_q;
   logic replica;
-  logic signed [AccWidth-1:0] acc_i_q, acc_q_q;
-  logic signed [AccWidth-1:0] dump_i_q, dump_q_q;
-  logic signed [AccWidth-1:0] base_i, base_q;
-  logic signed [XWidth-1:0] addend_i, addend_q;
+  logic signed [AccWidth-1:0] acc_i_q;
+  logic signed [AccWidth-1:0] acc_q_q;
+  logic signed [AccWidth-1:0] dump_i_q;
+  logic signed [AccWidth-1:0] dump_q_q;
+  logic signed [AccWidth-1:0] base_i;
+  logic signed [AccWidth-1:0] base_q;
+  logic signed [XWidth-1:0] addend_i;
+  logic signed [XWidth-1:0] addend_q;
 
   // code bit 1 is a -1 chip
   assign replica  = load_i ? shadow_q : live_q;

@@ -37,10 +37,14 @@ module cph_acq_mag #(
   logic [Stages-1:0] valid_q;
   tag_t [Stages-1:0] tag_q;
 
-  logic [AccWidth-1:0] abs_i_q, abs_q_q;
-  logic [AccWidth+HighWidth-1:0] high_i_q, high_q_q;
-  logic [AccWidth+LowWidth-1:0] low_i_q, low_q_q;
-  logic [SquareWidth-1:0] square_i_q, square_q_q;
+  logic [AccWidth-1:0] abs_i_q;
+  logic [AccWidth-1:0] abs_q_q;
+  logic [AccWidth+HighWidth-1:0] high_i_q;
+  logic [AccWidth+HighWidth-1:0] high_q_q;
+  logic [AccWidth+LowWidth-1:0] low_i_q;
+  logic [AccWidth+LowWidth-1:0] low_q_q;
+  logic [SquareWidth-1:0] square_i_q;
+  logic [SquareWidth-1:0] square_q_q;
   logic [SumWidth-1:0] sum_q;
   logic [SumWidth-1:0] scaled;
 

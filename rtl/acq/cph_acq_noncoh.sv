@@ -19,18 +19,24 @@ module cph_acq_noncoh #(
 
   localparam int unsigned IndexWidth = $clog2(Correlators);
 
-  logic read_valid_q, read_first_q, read_last_q;
+  logic read_valid_q;
+  logic read_first_q;
+  logic read_last_q;
   logic [IndexWidth-1:0] read_index_q;
-  logic [ CellWidth-1:0] read_mag_q;
-  logic hold_valid_q, hold_last_q;
+  logic [CellWidth-1:0] read_mag_q;
+  logic hold_valid_q;
+  logic hold_last_q;
   logic [IndexWidth-1:0] hold_index_q;
-  logic [ CellWidth-1:0] hold_mag_q;
-  logic sum_valid_q, sum_last_q;
+  logic [CellWidth-1:0] hold_mag_q;
+  logic sum_valid_q;
+  logic sum_last_q;
   logic [IndexWidth-1:0] sum_index_q;
-  logic [CellWidth-1:0] old_q, sum_q;
+  logic [CellWidth-1:0] old_q;
+  logic [CellWidth-1:0] sum_q;
   logic sum_carry_q;
   logic [CellWidth-1:0] rdata;
-  logic ram_en, ram_we;
+  logic ram_en;
+  logic ram_we;
   logic [IndexWidth-1:0] ram_addr;
 
   // cells arrive at most every other cycle, so reads fall on the arrival

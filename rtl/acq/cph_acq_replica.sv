@@ -79,13 +79,19 @@ module cph_acq_replica #(
     return index_t'(target);
   endfunction
 
-  fill_state_e state_d, state_q;
-  gen_t prefill_d, prefill_q;
-  gen_t live_d, live_q;
-  index_t base_d, base_q;
-  index_t target_d, target_q;
-  logic [CountWidth-1:0] count_d, count_q;
-  gen_t   live_source;
+  fill_state_e state_d;
+  fill_state_e state_q;
+  gen_t prefill_d;
+  gen_t prefill_q;
+  gen_t live_d;
+  gen_t live_q;
+  index_t base_d;
+  index_t base_q;
+  index_t target_d;
+  index_t target_q;
+  logic [CountWidth-1:0] count_d;
+  logic [CountWidth-1:0] count_q;
+  gen_t live_source;
   index_t base_next;
 
   assign base_next   = (base_q == index_t'(LastBase)) ? '0 : base_q + index_t'(Correlators);

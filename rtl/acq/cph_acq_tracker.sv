@@ -43,20 +43,30 @@ module cph_acq_tracker #(
     TrackDivide
   } track_state_e;
 
-  track_state_e state_d, state_q;
-  entry_t [Depth-1:0] entry_d, entry_q;
-  logic [Depth-1:0] used_d, used_q;
+  track_state_e state_d;
+  track_state_e state_q;
+  entry_t [Depth-1:0] entry_d;
+  entry_t [Depth-1:0] entry_q;
+  logic [Depth-1:0] used_d;
+  logic [Depth-1:0] used_q;
   logic [Depth-1:0] used_now;
   logic [Depth-1:0] greater;
-  logic [SumWidth-1:0] sum_d, sum_q;
+  logic [SumWidth-1:0] sum_d;
+  logic [SumWidth-1:0] sum_q;
   logic final_q;
-  logic [Depth-1:0] far_d, far_q;
-  entry_t second_d, second_q;
-  logic [SumWidth-1:0] quotient_d, quotient_q;
-  logic [RemWidth-1:0] remainder_d, remainder_q;
+  logic [Depth-1:0] far_d;
+  logic [Depth-1:0] far_q;
+  entry_t second_d;
+  entry_t second_q;
+  logic [SumWidth-1:0] quotient_d;
+  logic [SumWidth-1:0] quotient_q;
+  logic [RemWidth-1:0] remainder_d;
+  logic [RemWidth-1:0] remainder_q;
   logic [RemWidth-1:0] trial;
-  logic [StepWidth-1:0] step_d, step_q;
-  logic result_valid_d, result_valid_q;
+  logic [StepWidth-1:0] step_d;
+  logic [StepWidth-1:0] step_q;
+  logic result_valid_d;
+  logic result_valid_q;
 
   // sorted insertion, ties keep the earlier arrival ahead
   assign used_now = start_i ? '0 : used_q;

@@ -1,228 +1,228 @@
 module cph_top
   import cph_pkg::*;
 #(
-  parameter bit          EnableL2c      = 1'b1,
-  parameter bit          EnableL5       = 1'b1,
-  parameter bit          EnableAcq      = 1'b1,
-  parameter bit          EnableLoops    = 1'b1,
-  parameter int unsigned NumEngines     = MaxEngines,
-  parameter int unsigned AcqCorrelators = 256,
-  parameter int unsigned AxiAddrWidth   = 40
+    parameter bit          EnableL2c      = 1'b1,
+    parameter bit          EnableL5       = 1'b1,
+    parameter bit          EnableAcq      = 1'b1,
+    parameter bit          EnableLoops    = 1'b1,
+    parameter int unsigned NumEngines     = MaxEngines,
+    parameter int unsigned AcqCorrelators = 256,
+    parameter int unsigned AxiAddrWidth   = 40
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                    sample_strobe_i,
-  input  logic [7:0]              sample_l1_i,
-  input  logic [7:0]              sample_l2_i,
-  input  logic [7:0]              sample_l5_i,
+    input logic       sample_strobe_i,
+    input logic [7:0] sample_l1_i,
+    input logic [7:0] sample_l2_i,
+    input logic [7:0] sample_l5_i,
 
-  input  logic                    time_mark_i,
-  output logic                    pps_o,
+    input  logic time_mark_i,
+    output logic pps_o,
 
-  input  logic [ApbAddrWidth-1:0] paddr_i,
-  input  logic                    psel_i,
-  input  logic                    penable_i,
-  input  logic                    pwrite_i,
-  input  logic [31:0]             pwdata_i,
-  input  logic [3:0]              pstrb_i,
-  input  logic [2:0]              pprot_i,
-  output logic [31:0]             prdata_o,
-  output logic                    pready_o,
-  output logic                    pslverr_o,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [            31:0] pwdata_i,
+    input  logic [             3:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic [            31:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o,
 
-  output logic [3:0]              awid_o,
-  output logic [AxiAddrWidth-1:0] awaddr_o,
-  output logic [7:0]              awlen_o,
-  output logic [2:0]              awsize_o,
-  output logic [1:0]              awburst_o,
-  output logic                    awlock_o,
-  output logic [3:0]              awcache_o,
-  output logic [2:0]              awprot_o,
-  output logic                    awvalid_o,
-  input  logic                    awready_i,
-  output logic [63:0]             wdata_o,
-  output logic [7:0]              wstrb_o,
-  output logic                    wlast_o,
-  output logic                    wvalid_o,
-  input  logic                    wready_i,
-  input  logic [3:0]              bid_i,
-  input  logic [1:0]              bresp_i,
-  input  logic                    bvalid_i,
-  output logic                    bready_o,
+    output logic [             3:0] awid_o,
+    output logic [AxiAddrWidth-1:0] awaddr_o,
+    output logic [             7:0] awlen_o,
+    output logic [             2:0] awsize_o,
+    output logic [             1:0] awburst_o,
+    output logic                    awlock_o,
+    output logic [             3:0] awcache_o,
+    output logic [             2:0] awprot_o,
+    output logic                    awvalid_o,
+    input  logic                    awready_i,
+    output logic [            63:0] wdata_o,
+    output logic [             7:0] wstrb_o,
+    output logic                    wlast_o,
+    output logic                    wvalid_o,
+    input  logic                    wready_i,
+    input  logic [             3:0] bid_i,
+    input  logic [             1:0] bresp_i,
+    input  logic                    bvalid_i,
+    output logic                    bready_o,
 
-  output logic [3:0]              arid_o,
-  output logic [AxiAddrWidth-1:0] araddr_o,
-  output logic [7:0]              arlen_o,
-  output logic [2:0]              arsize_o,
-  output logic [1:0]              arburst_o,
-  output logic                    arlock_o,
-  output logic [3:0]              arcache_o,
-  output logic [2:0]              arprot_o,
-  output logic                    arvalid_o,
-  input  logic                    arready_i,
-  input  logic [3:0]              rid_i,
-  input  logic [63:0]             rdata_i,
-  input  logic [1:0]              rresp_i,
-  input  logic                    rlast_i,
-  input  logic                    rvalid_i,
-  output logic                    rready_o,
+    output logic [             3:0] arid_o,
+    output logic [AxiAddrWidth-1:0] araddr_o,
+    output logic [             7:0] arlen_o,
+    output logic [             2:0] arsize_o,
+    output logic [             1:0] arburst_o,
+    output logic                    arlock_o,
+    output logic [             3:0] arcache_o,
+    output logic [             2:0] arprot_o,
+    output logic                    arvalid_o,
+    input  logic                    arready_i,
+    input  logic [             3:0] rid_i,
+    input  logic [            63:0] rdata_i,
+    input  logic [             1:0] rresp_i,
+    input  logic                    rlast_i,
+    input  logic                    rvalid_i,
+    output logic                    rready_o,
 
-  output logic                    irq_o
+    output logic irq_o
 );
 
   localparam int unsigned NumChannels = NumEngines * NumSlots;
 
-  logic rst_n;
+  logic                           rst_n;
 
   // front end and time
-  sample_bus_t bus;
-  logic        tic_next;
-  logic        overrun;
-  logic        fe_mark_valid;
-  mark_t       fe_mark;
-  logic [31:0] agc_window;
-  logic [1:0]  hist_band;
-  logic        hist_q;
-  logic [3:0]  hist_bin;
-  logic [31:0] hist_count;
-  logic        agc_ready;
-  logic [31:0] agc_windows;
+  sample_bus_t                    bus;
+  logic                           tic_next;
+  logic                           overrun;
+  logic                           fe_mark_valid;
+  mark_t                          fe_mark;
+  logic         [           31:0] agc_window;
+  logic         [            1:0] hist_band;
+  logic                           hist_q;
+  logic         [            3:0] hist_bin;
+  logic         [           31:0] hist_count;
+  logic                           agc_ready;
+  logic         [           31:0] agc_windows;
 
   // engines
-  logic                                cmd_valid;
-  chan_cmd_t                           cmd;
-  loop_post_t                          loop_post;
-  logic         [NumChannels-1:0]      chan_open;
-  logic         [NumChannels-1:0]      chan_loop_mode;
-  logic         [NumChannels-1:0]      chan_pending;
-  gen_t         [NumChannels-1:0]      chan_gen;
-  chan_t                               status_sel;
-  chan_status_t                        chan_status;
-  logic         [NumChannels-1:0]      rec_pending;
-  chan_t                               rec_sel;
-  logic                                rec_take;
-  mbox_entry_t                         rec_entry;
-  logic         [NumEngines-1:0]       loop_dump_valid;
-  slot_t        [NumEngines-1:0]       loop_dump_slot;
-  logic         [NumChannels-1:0]      loop_pending;
-  chan_t                               loop_sel;
-  logic                                loop_take;
-  mbox_entry_t                         loop_entry;
-  snap_wr_t     [NumEngines-1:0]       snap;
-  logic                                dump_lost;
+  logic                           cmd_valid;
+  chan_cmd_t                      cmd;
+  loop_post_t                     loop_post;
+  logic         [NumChannels-1:0] chan_open;
+  logic         [NumChannels-1:0] chan_loop_mode;
+  logic         [NumChannels-1:0] chan_pending;
+  gen_t         [NumChannels-1:0] chan_gen;
+  chan_t                          status_sel;
+  chan_status_t                   chan_status;
+  logic         [NumChannels-1:0] rec_pending;
+  chan_t                          rec_sel;
+  logic                           rec_take;
+  mbox_entry_t                    rec_entry;
+  logic         [ NumEngines-1:0] loop_dump_valid;
+  slot_t        [ NumEngines-1:0] loop_dump_slot;
+  logic         [NumChannels-1:0] loop_pending;
+  chan_t                          loop_sel;
+  logic                           loop_take;
+  mbox_entry_t                    loop_entry;
+  snap_wr_t     [ NumEngines-1:0] snap;
+  logic                           dump_lost;
 
   // loops
-  logic                                loop_cfg_valid;
-  chan_t                               loop_cfg_chan;
-  loop_cfg_t                           loop_cfg;
-  loop_status_t [NumChannels-1:0]      loop_status;
+  logic                           loop_cfg_valid;
+  chan_t                          loop_cfg_chan;
+  loop_cfg_t                      loop_cfg;
+  loop_status_t [NumChannels-1:0] loop_status;
 
   // measurements
-  logic        tic_cmd;
-  logic        tic_enable;
-  tic_cfg_t    tic_cfg;
-  logic        tic_valid;
-  logic        tic_ready;
-  rec_stream_t tic_rec;
-  logic        mark_valid;
-  logic        mark_ready;
-  rec_stream_t mark_rec;
-  logic        tic_event;
-  logic        tic_skip;
-  logic        mark_event;
-  logic [31:0] tic_count;
-  logic [31:0] tic_skipped;
-  logic [31:0] mark_count;
-  logic [31:0] mark_lost;
+  logic                           tic_cmd;
+  logic                           tic_enable;
+  tic_cfg_t                       tic_cfg;
+  logic                           tic_valid;
+  logic                           tic_ready;
+  rec_stream_t                    tic_rec;
+  logic                           mark_valid;
+  logic                           mark_ready;
+  rec_stream_t                    mark_rec;
+  logic                           tic_event;
+  logic                           tic_skip;
+  logic                           mark_event;
+  logic         [           31:0] tic_count;
+  logic         [           31:0] tic_skipped;
+  logic         [           31:0] mark_count;
+  logic         [           31:0] mark_lost;
 
   // acquisition
-  logic        acq_start;
-  logic        acq_abort;
-  acq_cfg_t    acq_cfg;
-  acq_status_t acq_status;
-  logic        acq_done;
-  logic        acq_valid;
-  logic        acq_ready;
-  rec_stream_t acq_rec;
+  logic                           acq_start;
+  logic                           acq_abort;
+  acq_cfg_t                       acq_cfg;
+  acq_status_t                    acq_status;
+  logic                           acq_done;
+  logic                           acq_valid;
+  logic                           acq_ready;
+  rec_stream_t                    acq_rec;
 
   cph_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   cph_fe u_fe (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .sample_strobe_i(sample_strobe_i),
-    .sample_l1_i    (sample_l1_i),
-    .sample_l2_i    (sample_l2_i),
-    .sample_l5_i    (sample_l5_i),
-    .time_mark_i    (time_mark_i),
-    .tic_next_i     (tic_next),
-    .bus_o          (bus),
-    .overrun_o      (overrun),
-    .mark_valid_o   (fe_mark_valid),
-    .mark_o         (fe_mark),
-    .agc_window_i   (agc_window),
-    .hist_band_i    (hist_band),
-    .hist_q_i       (hist_q),
-    .hist_bin_i     (hist_bin),
-    .hist_count_o   (hist_count),
-    .agc_ready_o    (agc_ready),
-    .agc_windows_o  (agc_windows)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .sample_strobe_i(sample_strobe_i),
+      .sample_l1_i    (sample_l1_i),
+      .sample_l2_i    (sample_l2_i),
+      .sample_l5_i    (sample_l5_i),
+      .time_mark_i    (time_mark_i),
+      .tic_next_i     (tic_next),
+      .bus_o          (bus),
+      .overrun_o      (overrun),
+      .mark_valid_o   (fe_mark_valid),
+      .mark_o         (fe_mark),
+      .agc_window_i   (agc_window),
+      .hist_band_i    (hist_band),
+      .hist_q_i       (hist_q),
+      .hist_bin_i     (hist_bin),
+      .hist_count_o   (hist_count),
+      .agc_ready_o    (agc_ready),
+      .agc_windows_o  (agc_windows)
   );
 
   cph_corr #(
-    .NumEngines(NumEngines),
-    .EnableL2c (EnableL2c),
-    .EnableL5  (EnableL5)
+      .NumEngines(NumEngines),
+      .EnableL2c (EnableL2c),
+      .EnableL5  (EnableL5)
   ) u_corr (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .bus_i            (bus),
-    .cmd_valid_i      (cmd_valid),
-    .cmd_i            (cmd),
-    .loop_post_i      (loop_post),
-    .open_o           (chan_open),
-    .loop_mode_o      (chan_loop_mode),
-    .pending_o        (chan_pending),
-    .gen_o            (chan_gen),
-    .status_sel_i     (status_sel),
-    .status_o         (chan_status),
-    .rec_pending_o    (rec_pending),
-    .rec_sel_i        (rec_sel),
-    .rec_take_i       (rec_take),
-    .rec_entry_o      (rec_entry),
-    .loop_dump_valid_o(loop_dump_valid),
-    .loop_dump_slot_o (loop_dump_slot),
-    .loop_pending_o   (loop_pending),
-    .loop_sel_i       (loop_sel),
-    .loop_take_i      (loop_take),
-    .loop_entry_o     (loop_entry),
-    .snap_o           (snap),
-    .dump_lost_o      (dump_lost)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .bus_i            (bus),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_i            (cmd),
+      .loop_post_i      (loop_post),
+      .open_o           (chan_open),
+      .loop_mode_o      (chan_loop_mode),
+      .pending_o        (chan_pending),
+      .gen_o            (chan_gen),
+      .status_sel_i     (status_sel),
+      .status_o         (chan_status),
+      .rec_pending_o    (rec_pending),
+      .rec_sel_i        (rec_sel),
+      .rec_take_i       (rec_take),
+      .rec_entry_o      (rec_entry),
+      .loop_dump_valid_o(loop_dump_valid),
+      .loop_dump_slot_o (loop_dump_slot),
+      .loop_pending_o   (loop_pending),
+      .loop_sel_i       (loop_sel),
+      .loop_take_i      (loop_take),
+      .loop_entry_o     (loop_entry),
+      .snap_o           (snap),
+      .dump_lost_o      (dump_lost)
   );
 
   // hardware loops
   if (EnableLoops) begin : g_loops
     cph_loop #(
-      .NumEngines(NumEngines)
+        .NumEngines(NumEngines)
     ) u_loop (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .dump_valid_i(loop_dump_valid),
-      .dump_slot_i (loop_dump_slot),
-      .take_sel_o  (loop_sel),
-      .take_o      (loop_take),
-      .entry_i     (loop_entry),
-      .gen_i       (chan_gen),
-      .cfg_valid_i (loop_cfg_valid),
-      .cfg_chan_i  (loop_cfg_chan),
-      .cfg_i       (loop_cfg),
-      .post_o      (loop_post),
-      .status_o    (loop_status)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .dump_valid_i(loop_dump_valid),
+        .dump_slot_i (loop_dump_slot),
+        .take_sel_o  (loop_sel),
+        .take_o      (loop_take),
+        .entry_i     (loop_entry),
+        .gen_i       (chan_gen),
+        .cfg_valid_i (loop_cfg_valid),
+        .cfg_chan_i  (loop_cfg_chan),
+        .cfg_i       (loop_cfg),
+        .post_o      (loop_post),
+        .status_o    (loop_status)
     );
   end else begin : g_no_loops
     assign loop_sel    = '0;
@@ -232,51 +232,51 @@ module cph_top
   end
 
   cph_meas #(
-    .NumEngines(NumEngines)
+      .NumEngines(NumEngines)
   ) u_meas (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .bus_i         (bus),
-    .tic_next_o    (tic_next),
-    .tic_cmd_i     (tic_cmd),
-    .tic_enable_i  (tic_enable),
-    .tic_cfg_i     (tic_cfg),
-    .snap_i        (snap),
-    .loop_status_i (loop_status),
-    .mark_valid_i  (fe_mark_valid),
-    .mark_i        (fe_mark),
-    .pps_o         (pps_o),
-    .tic_valid_o   (tic_valid),
-    .tic_ready_i   (tic_ready),
-    .tic_rec_o     (tic_rec),
-    .mark_valid_o  (mark_valid),
-    .mark_ready_i  (mark_ready),
-    .mark_rec_o    (mark_rec),
-    .tic_event_o   (tic_event),
-    .tic_skip_o    (tic_skip),
-    .mark_event_o  (mark_event),
-    .tic_count_o   (tic_count),
-    .tic_skipped_o (tic_skipped),
-    .mark_count_o  (mark_count),
-    .mark_lost_o   (mark_lost)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .bus_i        (bus),
+      .tic_next_o   (tic_next),
+      .tic_cmd_i    (tic_cmd),
+      .tic_enable_i (tic_enable),
+      .tic_cfg_i    (tic_cfg),
+      .snap_i       (snap),
+      .loop_status_i(loop_status),
+      .mark_valid_i (fe_mark_valid),
+      .mark_i       (fe_mark),
+      .pps_o        (pps_o),
+      .tic_valid_o  (tic_valid),
+      .tic_ready_i  (tic_ready),
+      .tic_rec_o    (tic_rec),
+      .mark_valid_o (mark_valid),
+      .mark_ready_i (mark_ready),
+      .mark_rec_o   (mark_rec),
+      .tic_event_o  (tic_event),
+      .tic_skip_o   (tic_skip),
+      .mark_event_o (mark_event),
+      .tic_count_o  (tic_count),
+      .tic_skipped_o(tic_skipped),
+      .mark_count_o (mark_count),
+      .mark_lost_o  (mark_lost)
   );
 
   // acquisition
   if (EnableAcq) begin : g_acq
     cph_acq #(
-      .AcqCorrelators(AcqCorrelators)
+        .AcqCorrelators(AcqCorrelators)
     ) u_acq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .bus_i      (bus),
-      .start_i    (acq_start),
-      .abort_i    (acq_abort),
-      .cfg_i      (acq_cfg),
-      .status_o   (acq_status),
-      .done_o     (acq_done),
-      .rec_valid_o(acq_valid),
-      .rec_ready_i(acq_ready),
-      .rec_o      (acq_rec)
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .bus_i      (bus),
+        .start_i    (acq_start),
+        .abort_i    (acq_abort),
+        .cfg_i      (acq_cfg),
+        .status_o   (acq_status),
+        .done_o     (acq_done),
+        .rec_valid_o(acq_valid),
+        .rec_ready_i(acq_ready),
+        .rec_o      (acq_rec)
     );
   end else begin : g_no_acq
     assign acq_status = '0;
@@ -286,94 +286,94 @@ module cph_top
   end
 
   cph_host #(
-    .NumEngines  (NumEngines),
-    .EnableL2c   (EnableL2c),
-    .EnableL5    (EnableL5),
-    .EnableAcq   (EnableAcq),
-    .EnableLoops (EnableLoops),
-    .AxiAddrWidth(AxiAddrWidth)
+      .NumEngines  (NumEngines),
+      .EnableL2c   (EnableL2c),
+      .EnableL5    (EnableL5),
+      .EnableAcq   (EnableAcq),
+      .EnableLoops (EnableLoops),
+      .AxiAddrWidth(AxiAddrWidth)
   ) u_host (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .paddr_i         (paddr_i),
-    .psel_i          (psel_i),
-    .penable_i       (penable_i),
-    .pwrite_i        (pwrite_i),
-    .pwdata_i        (pwdata_i),
-    .pstrb_i         (pstrb_i),
-    .pprot_i         (pprot_i),
-    .prdata_o        (prdata_o),
-    .pready_o        (pready_o),
-    .pslverr_o       (pslverr_o),
-    .awid_o          (awid_o),
-    .awaddr_o        (awaddr_o),
-    .awlen_o         (awlen_o),
-    .awsize_o        (awsize_o),
-    .awburst_o       (awburst_o),
-    .awlock_o        (awlock_o),
-    .awcache_o       (awcache_o),
-    .awprot_o        (awprot_o),
-    .awvalid_o       (awvalid_o),
-    .awready_i       (awready_i),
-    .wdata_o         (wdata_o),
-    .wstrb_o         (wstrb_o),
-    .wlast_o         (wlast_o),
-    .wvalid_o        (wvalid_o),
-    .wready_i        (wready_i),
-    .bid_i           (bid_i),
-    .bresp_i         (bresp_i),
-    .bvalid_i        (bvalid_i),
-    .bready_o        (bready_o),
-    .irq_o           (irq_o),
-    .cmd_valid_o     (cmd_valid),
-    .cmd_o           (cmd),
-    .open_i          (chan_open),
-    .loop_mode_i     (chan_loop_mode),
-    .pending_i       (chan_pending),
-    .status_sel_o    (status_sel),
-    .status_i        (chan_status),
-    .rec_pending_i   (rec_pending),
-    .rec_sel_o       (rec_sel),
-    .rec_take_o      (rec_take),
-    .rec_entry_i     (rec_entry),
-    .dump_lost_i     (dump_lost),
-    .loop_cfg_valid_o(loop_cfg_valid),
-    .loop_cfg_chan_o (loop_cfg_chan),
-    .loop_cfg_o      (loop_cfg),
-    .loop_status_i   (loop_status),
-    .tic_cmd_o       (tic_cmd),
-    .tic_enable_o    (tic_enable),
-    .tic_cfg_o       (tic_cfg),
-    .tic_valid_i     (tic_valid),
-    .tic_ready_o     (tic_ready),
-    .tic_rec_i       (tic_rec),
-    .mark_valid_i    (mark_valid),
-    .mark_ready_o    (mark_ready),
-    .mark_rec_i      (mark_rec),
-    .tic_event_i     (tic_event),
-    .tic_skip_i      (tic_skip),
-    .mark_event_i    (mark_event),
-    .tic_count_i     (tic_count),
-    .tic_skipped_i   (tic_skipped),
-    .mark_count_i    (mark_count),
-    .mark_lost_i     (mark_lost),
-    .acq_start_o     (acq_start),
-    .acq_abort_o     (acq_abort),
-    .acq_cfg_o       (acq_cfg),
-    .acq_status_i    (acq_status),
-    .acq_done_i      (acq_done),
-    .acq_valid_i     (acq_valid),
-    .acq_ready_o     (acq_ready),
-    .acq_rec_i       (acq_rec),
-    .rx_time_i       (bus.rx_time),
-    .overrun_i       (overrun),
-    .agc_window_o    (agc_window),
-    .hist_band_o     (hist_band),
-    .hist_q_o        (hist_q),
-    .hist_bin_o      (hist_bin),
-    .hist_count_i    (hist_count),
-    .agc_ready_i     (agc_ready),
-    .agc_windows_i   (agc_windows)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .paddr_i         (paddr_i),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .prdata_o        (prdata_o),
+      .pready_o        (pready_o),
+      .pslverr_o       (pslverr_o),
+      .awid_o          (awid_o),
+      .awaddr_o        (awaddr_o),
+      .awlen_o         (awlen_o),
+      .awsize_o        (awsize_o),
+      .awburst_o       (awburst_o),
+      .awlock_o        (awlock_o),
+      .awcache_o       (awcache_o),
+      .awprot_o        (awprot_o),
+      .awvalid_o       (awvalid_o),
+      .awready_i       (awready_i),
+      .wdata_o         (wdata_o),
+      .wstrb_o         (wstrb_o),
+      .wlast_o         (wlast_o),
+      .wvalid_o        (wvalid_o),
+      .wready_i        (wready_i),
+      .bid_i           (bid_i),
+      .bresp_i         (bresp_i),
+      .bvalid_i        (bvalid_i),
+      .bready_o        (bready_o),
+      .irq_o           (irq_o),
+      .cmd_valid_o     (cmd_valid),
+      .cmd_o           (cmd),
+      .open_i          (chan_open),
+      .loop_mode_i     (chan_loop_mode),
+      .pending_i       (chan_pending),
+      .status_sel_o    (status_sel),
+      .status_i        (chan_status),
+      .rec_pending_i   (rec_pending),
+      .rec_sel_o       (rec_sel),
+      .rec_take_o      (rec_take),
+      .rec_entry_i     (rec_entry),
+      .dump_lost_i     (dump_lost),
+      .loop_cfg_valid_o(loop_cfg_valid),
+      .loop_cfg_chan_o (loop_cfg_chan),
+      .loop_cfg_o      (loop_cfg),
+      .loop_status_i   (loop_status),
+      .tic_cmd_o       (tic_cmd),
+      .tic_enable_o    (tic_enable),
+      .tic_cfg_o       (tic_cfg),
+      .tic_valid_i     (tic_valid),
+      .tic_ready_o     (tic_ready),
+      .tic_rec_i       (tic_rec),
+      .mark_valid_i    (mark_valid),
+      .mark_ready_o    (mark_ready),
+      .mark_rec_i      (mark_rec),
+      .tic_event_i     (tic_event),
+      .tic_skip_i      (tic_skip),
+      .mark_event_i    (mark_event),
+      .tic_count_i     (tic_count),
+      .tic_skipped_i   (tic_skipped),
+      .mark_count_i    (mark_count),
+      .mark_lost_i     (mark_lost),
+      .acq_start_o     (acq_start),
+      .acq_abort_o     (acq_abort),
+      .acq_cfg_o       (acq_cfg),
+      .acq_status_i    (acq_status),
+      .acq_done_i      (acq_done),
+      .acq_valid_i     (acq_valid),
+      .acq_ready_o     (acq_ready),
+      .acq_rec_i       (acq_rec),
+      .rx_time_i       (bus.rx_time),
+      .overrun_i       (overrun),
+      .agc_window_o    (agc_window),
+      .hist_band_o     (hist_band),
+      .hist_q_o        (hist_q),
+      .hist_bin_o      (hist_bin),
+      .hist_count_i    (hist_count),
+      .agc_ready_i     (agc_ready),
+      .agc_windows_i   (agc_windows)
   );
 
   // read channels unused
