@@ -14,6 +14,7 @@ all: prove cover sim
 
 prove:
 	sby -f -d $(BUILD_DIR)/bmc cph_code.sby bmc
+	sby -f -d $(BUILD_DIR)/prove cph_code.sby prove
 
 cover:
 	sby -f -d $(BUILD_DIR)/cover cph_code.sby cover

@@ -1,15 +1,20 @@
 [tasks]
 bmc
 cover
+prove
 
 [options]
 bmc: mode bmc
 bmc: depth 40
 cover: mode cover
 cover: depth 40
+prove: mode prove
+prove: depth 12
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+prove: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -I. cph_pkg.sv cph_corr_cmd.sv cph_corr_mbox.sv cph_corr_engine.sv cph_corr_holdoff.sv --top cph_corr_holdoff

@@ -87,7 +87,10 @@ module cph_corr_holdoff
     rsp.sec_next = (sec_next_i < sec_t'(SecPeriod)) ? sec_next_i : '0;
   end
 
+  logic [NumSlots-1:0] open;
+  logic [NumSlots-1:0] loop_mode;
   logic [NumSlots-1:0] pending;
+  gen_t [NumSlots-1:0] gen;
   slot_cfg_t code_cfg;
 
   cph_corr_engine u_engine (
@@ -103,10 +106,10 @@ module cph_corr_holdoff
       .code_req_o       (req),
       .code_cfg_o       (code_cfg),
       .code_rsp_i       (rsp),
-      .open_o           (),
-      .loop_mode_o      (),
+      .open_o           (open),
+      .loop_mode_o      (loop_mode),
       .pending_o        (pending),
-      .gen_o            (),
+      .gen_o            (gen),
       .status_slot_i    ('0),
       .status_o         (),
       .rec_pending_o    (),
@@ -246,10 +249,48 @@ module cph_corr_holdoff
   logic unused;
   assign unused = ^{code_cfg, req.init, req.early_next, req.late_prev, req.sec_phase};
 
+  // induction helpers, engine state against the reference
+  logic                frame_matches;
+  logic [NumSlots-1:0] flags_match;
+  logic [NumSlots-1:0] post_fields_match;
+  logic [NumSlots-1:0] dump_select_legal;
+  logic [NumSlots-1:0] epoch_matches;
+
+  always_comb begin
+    frame_matches = u_engine.frame_run_q == frame_q && u_engine.frame_slot_q == slot_q &&
+        (!frame_q || (slot_q != '0 && slot_q <= LastSlot && gap_q == 4'(slot_q))) &&
+        (!bus_q.valid || gap_q == '0);
+    for (int s = 0; s < NumSlots; s++) begin
+      logic init_in_flight;
+      init_in_flight = u_engine.s1_q.init && u_engine.s1_q.slot == slot_t'(s) ||
+          u_engine.s2_q.init && u_engine.s2_q.slot == slot_t'(s) ||
+          u_engine.s3_q.init && u_engine.s3_q.slot == slot_t'(s) ||
+          u_engine.s4_q.init && u_engine.s4_q.slot == slot_t'(s) ||
+          u_engine.s5_q.init && u_engine.s5_q.slot == slot_t'(s) ||
+          u_engine.s6_q.init && u_engine.s6_q.slot == slot_t'(s);
+      flags_match[s] = open[s] == enable_q[s] && u_engine.restart[s] == restart_q[s] &&
+          loop_mode[s] == loop_q[s] && gen[s] == gen_q[s];
+      post_fields_match[s] = !u_engine.pending[s].coh_valid &&
+          (!post_valid_q[s] || (u_engine.pending[s].from_loop == post_loop_q[s] &&
+          u_engine.pending[s].sec_valid == post_sec_q[s]));
+      dump_select_legal[s] = u_engine.coh_q[s] == Coh1 &&
+          u_engine.epoch_sec_q[s] < sec_t'(SecPeriod);
+      // the restart visit clears the reference flag at once, the engine only at its commit
+      epoch_matches[s] = u_engine.epoch_start_q[s] == epoch_q[s] || !enable_q[s] ||
+          restart_q[s] || init_in_flight;
+    end
+  end
+
   // a post leaves the pending register only at a dump epoch visit or by a command
   `CPH_ASSERT(pending_matches, pending == post_valid_q)
   // the applied post reaches the code generator request of that visit
   `CPH_ASSERT(sec_load_matches, req.valid |-> req.sec_load == sec_load_q[3])
+
+  `CPH_ASSERT(frame_in_step, frame_matches)
+  `CPH_ASSERT(slot_flags_match, &flags_match)
+  `CPH_ASSERT(post_fields_in_step, &post_fields_match)
+  `CPH_ASSERT(one_epoch_intervals, &dump_select_legal)
+  `CPH_ASSERT(epoch_flags_match, &epoch_matches)
 
 `ifdef FORMAL
   logic past_valid_q = 1'b0;
@@ -266,6 +307,11 @@ module cph_corr_holdoff
     if (past_valid_q && rst_ni) begin
       assert (pending == post_valid_q);
       assert (!req.valid || req.sec_load == sec_load_q[3]);
+      assert (frame_matches);
+      assert (&flags_match);
+      assert (&post_fields_match);
+      assert (&dump_select_legal);
+      assert (&epoch_matches);
       cover (expect_apply && post_loop_q[visit_slot]);
       cover (expect_sec_load);
     end

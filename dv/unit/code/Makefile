@@ -43,3 +43,24 @@ all_builds:
 	$(MAKE) ENABLE_L2C=1 ENABLE_L5=1
 	$(MAKE) ENABLE_L2C=0 ENABLE_L5=1
 	$(MAKE) ENABLE_L2C=0 ENABLE_L5=0
+
+# chip-continuity properties of the formal harness, run as concurrent SVA on random stimulus
+FORMAL_DIR ?= $(abspath ../../../formal/code)
+CONTINUITY_BUILD = $(BUILD_DIR)/continuity
+
+.PHONY: continuity
+continuity:
+	mkdir -p $(CONTINUITY_BUILD)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -I$(RTL_DIR)/common --top-module cph_code_fv_tb -Mdir $(CONTINUITY_BUILD) -o Vcontinuity \
+	  $(RTL_DIR)/pkg/cph_pkg.sv $(RTL_DIR)/code/cph_code_step.sv $(RTL_DIR)/code/cph_code.sv \
+	  $(FORMAL_DIR)/cph_code_fv.sv $(FORMAL_DIR)/cph_code_fv_tb.sv
+	$(CONTINUITY_BUILD)/Vcontinuity +verilator+seed+5
+
+# cocotb writes results.xml even when tests fail, so fail the run on any failure element
+.PHONY: check
+check: sim continuity
+	@test -f $(COCOTB_RESULTS_FILE)
+	@! grep -q -e "<failure" -e "<error" $(COCOTB_RESULTS_FILE)
+
+.DEFAULT_GOAL := check
