@@ -215,7 +215,7 @@ $(foreach dir,$(TEST_DIRS),$(eval $(call cov_rule,$(dir))))
 FLOW_HOME ?= /opt/orfs/flow
 SYN_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CONFIG ?= $(ROOT)/syn/config_pnr.mk
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS) CPH_RTL=$(RTL_DIR)
+ORFS = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS) CPH_RTL=$(RTL_DIR)
 
 define orfs_run
 	@test -d $(FLOW_HOME) || { echo "$(1): FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
@@ -223,19 +223,28 @@ define orfs_run
 	@mkdir -p $(ROOT)/build/syn
 	@echo "$(1): running the flow, log build/syn/$(1).log"
 	+@log=$(ROOT)/build/syn/$(1).log; \
-	if ! { $(ORFS) DESIGN_CONFIG=$(2) $(3) && \
-	    $(ORFS) DESIGN_CONFIG=$(2) run RUN_SCRIPT=$(ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=report; } \
+	if ! { $(ORFS) DESIGN_CONFIG=$(2) $(4) $(3) && \
+	    $(ORFS) DESIGN_CONFIG=$(2) $(4) run RUN_SCRIPT=$(ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=report; } \
 	    > $$log 2>&1; then \
+	  grep -v STA-1111 $$log | grep -E '^(synth|route|report) ' || true; \
 	  grep -v STA-1111 $$log | tail -40; echo "$(1): FAILED"; exit 1; \
 	fi; \
-	grep -E '^(synth|route) cph_top' $$log
+	grep -E '^(synth|route) ' $$log
 endef
 
 synth:
 	$(call orfs_run,synth,$(SYN_CONFIG),synth)
 
+# one unit at a time, because a layout run takes most of the memory
+PNR_UNITS ?= cph_code cph_fe cph_acq
+
 pnr:
-	$(call orfs_run,pnr,$(PNR_CONFIG),finish)
+	+@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; exit $$status
+
+pnr-%:
+	$(call orfs_run,pnr-$*,$(PNR_CONFIG),finish,CPH_PNR_UNIT=$*)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -20,6 +20,12 @@ CPH_MACROS = fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach m,$(CPH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(CPH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export SYNTH_ARGS = -noabc
+
+# units kept as hierarchy so that the report can count each one's cells
+CPH_UNITS = cph_fe$$cph_top.u_fe cph_corr$$cph_top.u_corr cph_loop$$cph_top.g_loops.u_loop \
+  cph_acq$$cph_top.g_acq.u_acq cph_meas$$cph_top.u_meas cph_host$$cph_top.u_host \
+  $(foreach e,0 1 2 3,cph_code$$cph_top.u_corr.g_engine[$(e)].u_code)
+export SYNTH_KEEP_MODULES ?= $(CPH_UNITS)
 export ADDER_MAP_FILE :=
 
 export CORNER = WC

@@ -1,7 +1,18 @@
-# Layout runs at one engine and 32 acquisition correlators because the
-# full-size block is well past what routes in a session. Synthesis and timing
-# of the full size come from config.mk.
-export DESIGN_NICKNAME = cph_pnr
-export VERILOG_TOP_PARAMS = NumEngines 1 AcqCorrelators 32
+# The whole block does not fit one layout run even at one engine and 32
+# acquisition correlators (about 249,000 cells), so the layout takes units of
+# the default file list one at a time, each from this config and the block's
+# SDC. CPH_PNR_UNIT names the unit and CPH_PNR_PARAMS_<unit> its parameters.
+CPH_PNR_UNIT ?= cph_code
+CPH_PNR_PARAMS_cph_acq = AcqCorrelators 8
+# the snapshot macros are 167 um tall, so the acquisition core is made taller
+CPH_PNR_UTIL_cph_acq = 25
 
 include $(dir $(DESIGN_CONFIG))config.mk
+
+export DESIGN_NAME = $(CPH_PNR_UNIT)
+export DESIGN_NICKNAME = pnr_$(CPH_PNR_UNIT)
+export VERILOG_TOP_PARAMS = $(CPH_PNR_PARAMS_$(CPH_PNR_UNIT))
+export SYNTH_KEEP_MODULES =
+ifneq ($(CPH_PNR_UTIL_$(CPH_PNR_UNIT)),)
+export CORE_UTILIZATION = $(CPH_PNR_UTIL_$(CPH_PNR_UNIT))
+endif

@@ -1,5 +1,3 @@
-current_design cph_top
-
 set clk_name core_clock
 set clk_port_name clk_i
 set clk_period 2777
@@ -23,7 +21,13 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
 
 # asynchronous inputs
-# rst_ni only reaches cph_rst_sync and time_mark_i only reaches cph_sync, so
-# neither has a timed path into the core. The synchronizers resolve them.
-set_false_path -from [get_ports rst_ni]
-set_false_path -from [get_ports time_mark_i]
+# At the top rst_ni only reaches cph_rst_sync, and time_mark_i only ever reaches
+# cph_sync, so neither has a timed path into the core. The synchronizers resolve
+# them. A unit laid out alone gets the synchronized reset on its rst_ni, which
+# is timed like any other input.
+if { [llength [get_cells -quiet u_rst_sync]] > 0 } {
+  set_false_path -from [get_ports rst_ni]
+}
+if { [llength [get_ports -quiet time_mark_i]] > 0 } {
+  set_false_path -from [get_ports time_mark_i]
+}

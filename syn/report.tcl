@@ -1,63 +1,169 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
+# any figure that cannot be read fails the run
+proc fail { message } {
+  puts "report: $message"
+  exit 1
+}
+
 if { [file exists $::env(RESULTS_DIR)/6_final.odb] } {
   load_design 6_final.odb 6_final.sdc
   set stage route
+  set_propagated_clock [all_clocks]
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if { ![file exists $spef] } {
+    fail "extracted parasitics $spef missing"
+  }
+  read_spef $spef
 } else {
   load_design 1_synth.odb 1_synth.sdc
   set stage synth
 }
+set top $::env(DESIGN_NAME)
 
+# cells and area, without fill, tap and decap cells
 set block [ord::get_db_block]
-set cells [llength [$block getInsts]]
-set area [sta::format_area [rsz::design_area] 0]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set area 0.0
+set unit_cells [dict create]
+set unit_area [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isFiller] || [string match -nocase *TAPCELL* [$master getName]] ||
+       [string match -nocase DECAP* [$master getName]] } {
+    continue
+  }
+  set inst_area [expr { double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+  incr cells
+  set area [expr { $area + $inst_area }]
 
-# Before placement the reset tree is unbuffered, so only flop D pins and
-# outputs are timed there. all_registers -data_pins also returns the
-# asynchronous reset pins.
-if { $stage == "route" } {
-  set ends [concat [all_registers -data_pins] [all_outputs]]
+  # units by instance path, cph_code apart from the rest of cph_corr
+  set name [$inst getName]
+  set unit other
+  if { [regexp {u_code[./]} $name] } {
+    set unit cph_code
+  } elseif { [regexp {^(u_fe|u_corr|u_meas|u_host|g_loops[./]u_loop|g_acq[./]u_acq)[./]} $name -> path] } {
+    set unit cph_[lindex [split [string map {/ .} $path] .] end]
+    set unit [string map {cph_u_ cph_} $unit]
+  }
+  dict incr unit_cells $unit
+  if { ![dict exists $unit_area $unit] } {
+    dict set unit_area $unit 0.0
+  }
+  dict set unit_area $unit [expr { [dict get $unit_area $unit] + $inst_area }]
+}
+if { $cells == 0 } {
+  fail "no cells in the design"
+}
+set core [$block getCoreArea]
+set core_area [expr { double([$core dx]) * [$core dy] / ($dbu * $dbu) }]
+if { $core_area <= 0 } {
+  set utilization n/a
 } else {
+  set utilization [format %.1f%% [expr { 100.0 * $area / $core_area }]]
+}
+puts [format "%s %s: %d cells, area %.0f um^2, utilization %s" $stage $top $cells $area $utilization]
+foreach unit [lsort [dict keys $unit_cells]] {
+  if { [dict size $unit_cells] == 1 } {
+    break
+  }
+  puts [format "%s %s unit %s: %d cells, area %.0f um^2" $stage $top $unit \
+    [dict get $unit_cells $unit] [dict get $unit_area $unit]]
+}
+
+# Before placement the reset tree is unbuffered, so only flop D pins and outputs are timed
+# there, and paths from the reset synchronizer are left out. all_registers -data_pins also
+# returns the asynchronous reset pins.
+if { $stage == "synth" } {
   set ends [all_outputs]
   foreach pin [all_registers -data_pins] {
     if { [string match */D [get_full_name $pin]] } {
       lappend ends $pin
     }
   }
-}
-
-# The released reset fans out to every flop and is buffered only at placement, so paths that
-# start at the reset synchronizer are left out before placement.
-set starts [all_inputs]
-foreach reg [all_registers] {
-  if { $stage == "route" || ![string match u_rst_sync* [get_full_name $reg]] } {
-    lappend starts $reg
+  set starts [all_inputs]
+  foreach reg [all_registers] {
+    if { ![string match u_rst_sync* [get_full_name $reg]] } {
+      lappend starts $reg
+    }
   }
-}
-
-foreach name $::env(CORNERS) {
-  set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $name -group_path_count 1]
-  set slack [sta::format_time [[lindex $paths 0] slack] 1]
-  report_checks -path_delay max -from $starts -to $ends -corner $name
-  if { $stage == "route" } {
-    set hold_paths [find_timing_paths -path_delay min -corner $name -group_path_count 1]
-    set hold [sta::format_time [[lindex $hold_paths 0] slack] 1]
-    puts "$stage $::env(DESIGN_NAME) $name: worst setup slack $slack ps, worst hold slack $hold ps"
-  } else {
-    puts "$stage $::env(DESIGN_NAME) $name: worst setup slack $slack ps"
+  foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $corner \
+      -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      fail "no timed path at corner $corner"
+    }
+    report_checks -path_delay max -from $starts -to $ends -corner $corner
+    puts "synth $top $corner: worst setup slack\
+      [sta::format_time [[lindex $paths 0] slack] 1] ps"
   }
-}
 
-# Before placement the netlist has no buffer trees, so a wide enable net on a small gate shows a
-# delay that placement repairs. The figure after repair_design (resizing and buffering, no wire
-# load yet) is the one that judges the logic depth.
-if { $stage == "synth" } {
+  # A wide enable net on a small gate shows a delay that placement repairs, so the figure
+  # after repair_design (resizing and buffering, no wire load yet) judges the logic depth.
   repair_design
-  foreach name $::env(CORNERS) {
-    set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $name -group_path_count 1]
-    set slack [sta::format_time [[lindex $paths 0] slack] 1]
-    report_checks -path_delay max -from $starts -to $ends -corner $name
-    puts "$stage $::env(DESIGN_NAME) $name after repair_design: worst setup slack $slack ps"
+  foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $corner \
+      -group_path_count 1]
+    report_checks -path_delay max -from $starts -to $ends -corner $corner
+    puts "synth $top $corner after repair_design: worst setup slack\
+      [sta::format_time [[lindex $paths 0] slack] 1] ps"
+  }
+  exit 0
+}
+
+# routed and unrouted signal nets
+set routed 0
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [$net getITermCount] + [$net getBTermCount] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  } else {
+    incr routed
   }
 }
-puts "$stage $::env(DESIGN_NAME): $cells cells, area $area um^2"
+
+# router DRC count from the detailed route metrics
+set metrics $::env(LOG_DIR)/5_2_route.json
+if { ![file exists $metrics] } {
+  fail "detailed route metrics $metrics missing"
+}
+set handle [open $metrics]
+set text [read $handle]
+close $handle
+if { ![regexp {"detailedroute__route__drc_errors"\s*:\s*(\d+)} $text -> drc] } {
+  fail "no DRC count in $metrics"
+}
+
+set pass [expr { $unrouted == 0 && $drc == 0 }]
+puts "route $top: $routed nets routed, $unrouted unrouted, $drc DRC violations"
+
+foreach corner $::env(CORNERS) {
+  set figures {}
+  foreach check {max min} {
+    set wns [sta::worst_slack -$check -corner $corner]
+    set tns [sta::total_negative_slack -$check -corner $corner]
+    if { ![string is double -strict $wns] || ![string is double -strict $tns] } {
+      fail "no $check slack at corner $corner"
+    }
+    if { $wns < 0 } {
+      set pass 0
+    }
+    lappend figures [format %.1f $wns] [format %.1f $tns]
+    report_checks -path_delay $check -corner $corner
+  }
+  puts [format "route %s %s: setup WNS %s ps TNS %s ps, hold WNS %s ps TNS %s ps" $top $corner \
+    {*}$figures]
+}
+
+if { !$pass } {
+  puts "route $top: FAILED"
+  exit 1
+}
+puts "route $top: passed"
