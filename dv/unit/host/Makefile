@@ -39,6 +39,7 @@ check:
 	@test -f $(COCOTB_RESULTS_FILE) || { echo "host: no results file"; exit 1; }
 	@if grep -q "<failure" $(COCOTB_RESULTS_FILE); then echo "host: test failures"; exit 1; fi
 	$(MAKE) reduced
+	$(MAKE) ring
 	@echo "host: all tests passed"
 
 # second build with L2C, L5, acquisition and loops left out
@@ -53,5 +54,22 @@ reduced:
 	  COCOTB_TEST_MODULES=test_host_reduced EXTRA_ARGS="$(REDUCED_PARAMS)"
 	@test -f $(REDUCED_DIR)/results.xml || { echo "host reduced: no results file"; exit 1; }
 	@if grep -q "<failure" $(REDUCED_DIR)/results.xml; then echo "host reduced: test failures"; exit 1; fi
+
+# record path properties of the formal harness, run as concurrent SVA on random stimulus
+FORMAL_DIR ?= $(abspath ../../../formal/ring)
+RING_BUILD = $(BUILD_DIR)/ring
+ifeq ($(COVERAGE),1)
+RING_COVERAGE = --coverage-line --coverage-user
+RING_COVERAGE_FILE = +verilator+coverage+file+$(RING_BUILD)/coverage.dat
+endif
+
+.PHONY: ring
+ring:
+	@mkdir -p $(RING_BUILD)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(RING_COVERAGE) \
+	  --x-assign unique --x-initial unique +incdir+$(RTL_DIR)/common --top-module tb_ring_fv \
+	  -Mdir $(RING_BUILD) -o Vring $(RTL_DIR)/pkg/cph_pkg.sv $(RTL_DIR)/host/cph_host_arb.sv \
+	  $(RTL_DIR)/host/cph_host_ring.sv $(FORMAL_DIR)/cph_ring_fv.sv $(FORMAL_DIR)/tb_ring_fv.sv
+	$(RING_BUILD)/Vring +verilator+seed+3 +verilator+rand+reset+2 $(RING_COVERAGE_FILE)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
