@@ -792,7 +792,7 @@ Channel *ch* has 64 bytes of read-only registers at 0x1000 + 0x40·\ *ch*.
      - outstanding whole-chip slew *W*, signed
    * - 0x1C
      - ``LOOP_STATUS``
-     - [15:0] C/N0 in dB-Hz with 8 fractional bits, [16] phase lock, [17] code lock, [18] bit sync, [19] secondary sync, [20] FLL on, [25:21] bit phase
+     - [15:0] C/N0 in dB-Hz with 8 fractional bits, [16] phase lock, [17] code lock, [18] bit sync, [19] secondary sync, [20] FLL on, [25:21] bit phase, [26] pilot inverted
    * - 0x20
      - ``CARR_FCW``
      - carrier FCW in effect

@@ -20,6 +20,8 @@ meas/cph_meas_set.sv
 loop/cph_loop.sv
 loop/cph_loop_cordic.sv
 loop/cph_loop_core.sv
+loop/cph_loop_seq.sv
+loop/cph_loop_filter.sv
 loop/cph_loop_div.sv
 loop/cph_loop_intake.sv
 loop/cph_loop_sync.sv

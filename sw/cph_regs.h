@@ -194,6 +194,7 @@
 #define CPH_LOOP_SEC_SYNC    (1u << 19)
 #define CPH_LOOP_FLL_ON      (1u << 20)
 #define CPH_LOOP_BIT_PHASE_OF(v) (((v) >> 21) & 0x1Fu)
+#define CPH_LOOP_PILOT_INV   (1u << 26)
 
 /* records */
 #define CPH_RECORD_BYTES     64u

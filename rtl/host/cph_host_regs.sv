@@ -273,7 +273,8 @@ module cph_host_regs
               window_field = FieldNone;
               if (!window_zero) begin
                 read_data = {
-                  6'b000000,
+                  5'b00000,
+                  window_loop.pilot_inv,
                   window_loop.bit_phase,
                   window_loop.fll_on,
                   window_loop.sec_sync,

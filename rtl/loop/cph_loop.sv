@@ -228,6 +228,7 @@ module cph_loop #(
     status_next.sec_sync = state_wdata.sec_sync;
     status_next.fll_on = state_wdata.fll_on;
     status_next.bit_phase = state_wdata.bit_phase;
+    status_next.pilot_inv = state_wdata.sec_sync && state_wdata.polarity;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

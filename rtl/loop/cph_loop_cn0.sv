@@ -9,6 +9,8 @@ module cph_loop_cn0
     input  core_state_e        step_i,
     input  logic               keep_fll_i,
     input  logic        [ 2:0] block_shift_i,
+    input  coh_e               coh_target_i,
+    input  logic               restart_i,
     input  logic        [ 7:0] lock_threshold_i,
     input  logic        [ 7:0] interval_i,
     input  logic        [15:0] prompt_abs_i,
@@ -105,6 +107,14 @@ module cph_loop_cn0
   // the other fields of the state pass through unchanged
   always_comb begin
     state_o = state_i;
+
+    // noise of the long sums and a new block from the first dump at the long length
+    if (restart_i) begin
+      state_o.noise = times_length_sat(state_i.noise, coh_target_i, 32);
+      state_o.sum_amp = '0;
+      state_o.sum_power = '0;
+      state_o.block_count = '0;
+    end
 
     unique case (step_i)
       CoreSeedSet: begin

@@ -32,12 +32,12 @@ module cph_loop_core
   localparam logic signed [15:0] SatMax = 16'sh7FFF;
   localparam logic [15:0] InvGain = 16'd19898;
   localparam logic [15:0] DbPerOctave = 16'd771;
-  localparam logic signed [31:0] AidHalf = 32'sd1 <<< (AidShift - 1);
   localparam int unsigned HalfWrap = 1 << 14;
 
-  core_state_e state_q;
-  logic [2:0] issue_q;
-  logic seed_q;
+  core_state_e step;
+  logic [2:0] issue;
+  logic seed;
+  logic block_end;
   logic cordic_done_q;
 
   // configuration fields
@@ -48,6 +48,7 @@ module cph_loop_core
   logic [3:0] sum_shift;
   logic [2:0] block_shift;
   logic [3:0] smooth_shift;
+  logic [3:0] int_shift;
   logic [7:0] lock_threshold;
   coef_t [LoopCoefs-2:0] coef;
 
@@ -59,6 +60,7 @@ module cph_loop_core
   assign block_shift = (cfg_i.ctrl[CtrlBlockLsb+:4] > 4'(MaxBlockShift)) ? 3'(MaxBlockShift) :
       cfg_i.ctrl[CtrlBlockLsb+:3];
   assign smooth_shift = cfg_i.ctrl[CtrlSmoothLsb+:4];
+  assign int_shift = cfg_i.ctrl[CtrlDllIntLsb+:4];
   assign lock_threshold = cfg_i.ctrl[CtrlLockLsb+:8];
 
   for (genvar k = 0; k < LoopCoefs - 1; k++) begin : g_coef
@@ -66,11 +68,17 @@ module cph_loop_core
   end
 
   // working registers
-  err_t early_i_q, early_q_q, prompt_i_q, prompt_q_q, late_i_q, late_q_q;
+  err_t early_i_q;
+  err_t early_q_q;
+  err_t prompt_i_q;
+  err_t prompt_q_q;
+  err_t late_i_q;
+  err_t late_q_q;
   logic [31:0] prompt_power_q;
   logic [31:0] early_power_q;
   logic [31:0] late_power_q;
   logic [7:0] interval_q;
+  logic rescale_q;
   logic costas_q;
   logic [15:0] angle_q;
   logic [17:0] magnitude_q;
@@ -82,40 +90,35 @@ module cph_loop_core
   err_t phase_err_q;
   err_t freq_err_q;
   err_t dll_err_q;
-  logic signed [31:0] term_q[6];
-  logic signed [31:0] aid_q;
   logic [23:0] amp_seed_q;
-  logic signed [31:0] code_diff_q;
-  logic signed [31:0] carr_sum_q;
-  logic signed [31:0] code_sum_q;
-  logic [31:0] carr_fcw_q;
-  logic [31:0] code_fcw_q;
   loop_state_t st_q;
 
-  // synchronization, C/N0 and lock
+  // synchronization, C/N0, lock and filters
   loop_state_t sync_state;
+  loop_state_t cn0_state;
   loop_state_t step_state;
   logic db_skip;
   logic signed [15:0] log_ratio;
+  logic lengthen;
   logic coh_valid;
   coh_e coh;
   logic sec_valid;
   sec_t sec_phase;
 
-
   // shared arithmetic
   logic mul_valid;
   logic signed [15:0] mul_a;
   logic signed [15:0] mul_b;
-  logic [4:0] mul_shift;
+  logic [5:0] mul_shift;
   mul_tag_e mul_tag;
   logic mul_valid_out;
   logic signed [31:0] mul_product;
-  logic [3:0] mul_tag_raw;
+  logic [4:0] mul_tag_raw;
   mul_tag_e mul_tag_out;
+  mul_req_t filter_mul;
 
   cph_loop_mul #(
-      .TagWidth(4)
+      .TagWidth(5)
   ) u_mul (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -133,6 +136,7 @@ module cph_loop_core
 
   logic div_start;
   logic div_integer;
+  logic div_round;
   logic div_negate;
   logic [47:0] div_dividend;
   logic [31:0] div_divisor;
@@ -146,6 +150,7 @@ module cph_loop_core
       .rst_ni(rst_ni),
       .start_i(div_start),
       .integer_i(div_integer),
+      .round_i(div_round),
       .negate_i(div_negate),
       .dividend_i(div_dividend),
       .divisor_i(div_divisor),
@@ -173,6 +178,12 @@ module cph_loop_core
       .magnitude_o(cordic_magnitude)
   );
 
+  logic [7:0] interval;
+  logic restart_block;
+
+  assign interval = epoch_i[7:0] - state_i.last_epoch;
+  assign restart_block = rescale_q && step == CoreSquare && issue == 3'd0;
+
   // helpers
   function automatic err_t scale(logic signed [31:0] value, logic [3:0] shift);
     logic signed [31:0] shifted;
@@ -189,28 +200,24 @@ module cph_loop_core
     return (value < 0) ? 16'(-value) : 16'(value);
   endfunction
 
-  function automatic err_t sat16(logic signed [31:0] value);
-    if (value > 32'sd32767) begin
-      return SatMax;
-    end else if (value < -32'sd32767) begin
-      return -SatMax;
-    end
-    return err_t'(value);
-  endfunction
-
   // multiplier issue, registered into the first multiplier stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_valid <= 1'b0;
       mul_tag   <= TagPromptI;
     end else begin
-      mul_valid <= 1'b0;
-      mul_shift <= '0;
-      unique case (state_q)
+      mul_valid <= filter_mul.valid;
+      mul_shift <= filter_mul.shift;
+      if (filter_mul.valid) begin
+        mul_tag <= filter_mul.tag;
+        mul_a   <= filter_mul.a;
+        mul_b   <= filter_mul.b;
+      end
+      unique case (step)
         CoreSquare: begin
           mul_valid <= 1'b1;
-          mul_tag   <= mul_tag_e'(4'(issue_q));
-          unique case (issue_q)
+          mul_tag   <= mul_tag_e'(5'(issue));
+          unique case (issue)
             3'd0: begin
               mul_a <= prompt_i_q;
               mul_b <= prompt_i_q;
@@ -242,14 +249,7 @@ module cph_loop_core
           mul_tag <= TagAmp;
           mul_a <= 16'(magnitude_q >> 2);
           mul_b <= InvGain;
-          mul_shift <= 5'd5;
-        end
-        CoreSeedAid: begin
-          mul_valid <= 1'b1;
-          mul_tag <= TagAid;
-          mul_a <= coef[CoefAid].mant;
-          mul_b <= sat16(($signed(carr_fcw_next_i) + AidHalf) >>> AidShift);
-          mul_shift <= coef[CoefAid].shift;
+          mul_shift <= 6'd5;
         end
         CoreBlockMul: begin
           mul_valid <= 1'b1;
@@ -262,25 +262,7 @@ module cph_loop_core
           mul_tag <= TagDb;
           mul_a <= log_ratio;
           mul_b <= DbPerOctave;
-          mul_shift <= 5'd8;
-        end
-        CoreFilterMul: begin
-          mul_valid <= 1'b1;
-          mul_tag <= mul_tag_e'(4'(TagPllAcc) + 4'(issue_q));
-          mul_a <= coef[issue_q].mant;
-          mul_shift <= coef[issue_q].shift;
-          unique case (int'(issue_q))
-            CoefPllAcc, CoefPllFreq, CoefPllProp: mul_b <= phase_err_q;
-            CoefFllAcc, CoefFllFreq: mul_b <= st_q.fll_on ? freq_err_q : '0;
-            default: mul_b <= dll_err_q;
-          endcase
-        end
-        CoreAidMul: begin
-          mul_valid <= 1'b1;
-          mul_tag <= TagAid;
-          mul_a <= coef[CoefAid].mant;
-          mul_b <= sat16(($signed(carr_fcw_q) + AidHalf) >>> AidShift);
-          mul_shift <= coef[CoefAid].shift;
+          mul_shift <= 6'd8;
         end
         default: ;
       endcase
@@ -302,10 +284,11 @@ module cph_loop_core
     end else begin
       div_start   <= 1'b0;
       div_integer <= 1'b0;
+      div_round   <= 1'b0;
       div_negate  <= 1'b0;
-      unique case (state_q)
+      unique case (step)
         CoreSquareWait: begin
-          div_start <= seed_q && !div_busy && mul_valid_out && mul_tag_out == TagLateQ;
+          div_start <= seed && !div_busy && mul_valid_out && mul_tag_out == TagLateQ;
           div_integer <= 1'b1;
           div_negate <= 1'b0;
           div_dividend <= {16'd0, epoch_i};
@@ -321,6 +304,7 @@ module cph_loop_core
         CoreDllDen: begin
           div_start <= 1'b1;
           div_integer <= 1'b0;
+          div_round <= 1'b1;
           div_negate <= dll_num_q[32];
           div_dividend <= 48'(dll_num_abs) << DllFrac;
           if (dll_den_q <= $signed({1'b0, st_q.power >> 4})) begin
@@ -334,12 +318,12 @@ module cph_loop_core
     end
   end
 
-  assign cordic_start = (state_q == CoreSquare) && (issue_q == 3'd0);
+  assign cordic_start = (step == CoreSquare) && (issue == 3'd0);
 
   cph_loop_sync u_sync (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .step_i(state_q),
+      .step_i(step),
       .sig_i(sig),
       .sync_enable_i(sync_enable),
       .coh_target_i(coh_target),
@@ -350,6 +334,7 @@ module cph_loop_core
       .remainder_i(sec_t'(div_remainder)),
       .state_i(st_q),
       .state_o(sync_state),
+      .lengthen_o(lengthen),
       .coh_valid_o(coh_valid),
       .coh_o(coh),
       .sec_valid_o(sec_valid),
@@ -359,9 +344,11 @@ module cph_loop_core
   cph_loop_cn0 u_cn0 (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .step_i(state_q),
+      .step_i(step),
       .keep_fll_i(keep_fll),
       .block_shift_i(block_shift),
+      .coh_target_i(coh_target),
+      .restart_i(restart_block),
       .lock_threshold_i(lock_threshold),
       .interval_i(interval_q),
       .prompt_abs_i(prompt_i_abs),
@@ -370,150 +357,70 @@ module cph_loop_core
       .mul_tag_i(mul_tag_out),
       .mul_product_i(mul_product),
       .state_i(sync_state),
-      .state_o(step_state),
+      .state_o(cn0_state),
       .db_skip_o(db_skip),
       .log_ratio_o(log_ratio)
   );
 
-  // sequence
+  cph_loop_filter u_filter (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .step_i(step),
+      .issue_i(issue),
+      .coef_i(coef),
+      .code_base_i(cfg_i.coef[CoefCodeBase]),
+      .coh_target_i(coh_target),
+      .int_shift_i(int_shift),
+      .lengthen_i(lengthen),
+      .phase_err_i(phase_err_q),
+      .freq_err_i(freq_err_q),
+      .dll_err_i(dll_err_q),
+      .carr_fcw_next_i(carr_fcw_next_i),
+      .code_fcw_next_i(code_fcw_next_i),
+      .mul_valid_i(mul_valid_out),
+      .mul_tag_i(mul_tag_out),
+      .mul_product_i(mul_product),
+      .state_i(cn0_state),
+      .mul_req_o(filter_mul),
+      .state_o(step_state),
+      .carr_fcw_o(carr_fcw_o),
+      .code_fcw_o(code_fcw_o)
+  );
+
+  // cordic result of this dump is in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= CoreIdle;
-      issue_q <= '0;
-      seed_q <= 1'b0;
       cordic_done_q <= 1'b0;
-    end else begin
-      if (cordic_done) begin
-        cordic_done_q <= 1'b1;
-      end
-      unique case (state_q)
-        CoreIdle: begin
-          if (start_i) begin
-            state_q <= CoreLoad;
-            seed_q  <= seed_i;
-          end
-        end
-        CoreLoad: begin
-          state_q <= CoreSquare;
-          issue_q <= '0;
-          cordic_done_q <= 1'b0;
-        end
-        CoreSquare: begin
-          issue_q <= issue_q + 3'd1;
-          if (issue_q == 3'd5) begin
-            state_q <= CoreSquareWait;
-          end
-        end
-        CoreSquareWait: begin
-          if (mul_valid_out && mul_tag_out == TagLateQ) begin
-            state_q <= seed_q ? CoreSeedAmp : CoreSmoothDelta;
-          end
-        end
-        CoreSeedAmp: begin
-          if (cordic_done_q) begin
-            state_q <= CoreSeedAid;
-          end
-        end
-        CoreSeedAid: state_q <= CoreSeedWait;
-        CoreSeedWait: begin
-          if (mul_valid_out && mul_tag_out == TagAid) begin
-            state_q <= CoreSeedDiff;
-          end
-        end
-        CoreSeedDiff: begin
-          if (!div_busy) begin
-            state_q <= CoreSeedSet;
-          end
-        end
-        CoreSeedSet: state_q <= CoreDone;
-        CoreSmoothDelta: state_q <= CoreSmoothApply;
-        CoreSmoothApply: state_q <= CoreDivPhase;
-        CoreDivPhase: state_q <= CoreWaitPhase;
-        CoreWaitPhase: begin
-          if (div_done) begin
-            state_q <= CoreDllDen;
-          end
-        end
-        CoreDllDen: state_q <= CoreWaitDll;
-        CoreWaitDll: begin
-          if (div_done) begin
-            state_q <= CoreLock;
-          end
-        end
-        CoreLock: state_q <= CoreFll;
-        CoreFll: begin
-          if (cordic_done_q) begin
-            state_q <= CoreBlock;
-          end
-        end
-        CoreBlock: begin
-          state_q <= ((st_q.block_count + 8'd1) == (8'd1 << block_shift)) ? CoreBlockMul :
-              CoreFilterMul;
-          issue_q <= '0;
-        end
-        CoreBlockMul: state_q <= CoreBlockWait;
-        CoreBlockWait: begin
-          if (mul_valid_out && mul_tag_out == TagSignal) begin
-            state_q <= CoreBlockNoise;
-          end
-        end
-        CoreBlockNoise: state_q <= CoreBlockLog;
-        CoreBlockLog: begin
-          if (db_skip) begin
-            state_q <= CoreFilterMul;
-          end else begin
-            state_q <= CoreBlockDiff;
-          end
-        end
-        CoreBlockDiff: state_q <= CoreBlockWaitDb;
-        CoreBlockWaitDb: begin
-          if (mul_valid_out && mul_tag_out == TagDb) begin
-            state_q <= CoreBlockDb;
-          end
-        end
-        CoreBlockDb: begin
-          state_q <= CoreFilterMul;
-          issue_q <= '0;
-        end
-        CoreFilterMul: begin
-          issue_q <= issue_q + 3'd1;
-          if (issue_q == 3'd5) begin
-            state_q <= CoreFilterWait;
-          end
-        end
-        CoreFilterWait: begin
-          if (mul_valid_out && mul_tag_out == TagDll) begin
-            state_q <= CoreAccPll;
-          end
-        end
-        CoreAccPll: state_q <= CoreAccFll;
-        CoreAccFll: state_q <= CoreFreqAcc;
-        CoreFreqAcc: state_q <= CoreFreqPll;
-        CoreFreqPll: state_q <= CoreFreqFll;
-        CoreFreqFll: state_q <= CoreCarrSum;
-        CoreCarrSum: state_q <= CoreCarrRound;
-        CoreCarrRound: state_q <= CoreAidMul;
-        CoreAidMul: state_q <= CoreAidWait;
-        CoreAidWait: begin
-          if (mul_valid_out && mul_tag_out == TagAid) begin
-            state_q <= CoreCodeDll;
-          end
-        end
-        CoreCodeDll: state_q <= CoreCodeTerm;
-        CoreCodeTerm: state_q <= CoreCodeRound;
-        CoreCodeRound: state_q <= CoreCodeBase;
-        CoreCodeBase: state_q <= CoreSyncUpdate;
-        CoreSyncUpdate: state_q <= CoreSyncPost;
-        CoreSyncPost: state_q <= CoreDone;
-        CoreDone: state_q <= CoreIdle;
-        default: state_q <= CoreIdle;
-      endcase
+    end else if (step == CoreLoad) begin
+      cordic_done_q <= 1'b0;
+    end else if (cordic_done) begin
+      cordic_done_q <= 1'b1;
     end
   end
 
+  assign block_end = (st_q.block_count + 8'd1) == (8'd1 << block_shift);
+
+  cph_loop_seq u_seq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(start_i),
+      .seed_i(seed_i),
+      .mul_valid_i(mul_valid_out),
+      .mul_tag_i(mul_tag_out),
+      .div_busy_i(div_busy),
+      .div_done_i(div_done),
+      .cordic_ready_i(cordic_done_q),
+      .block_end_i(block_end),
+      .db_skip_i(db_skip),
+      .step_o(step),
+      .issue_o(issue),
+      .seed_o(seed)
+  );
+
   // datapath
   always_ff @(posedge clk_i) begin
-    // u_sync and u_cn0 return st_q with their own fields stepped, the arms below write the rest
+    // u_sync, u_cn0 and u_filter return st_q with their own fields stepped, the arms below write
+    // the rest
     st_q <= step_state;
 
     // multiplier results
@@ -525,10 +432,8 @@ module cph_loop_core
         TagEarlyQ: early_power_q <= early_power_q + mul_product;
         TagLateI: late_power_q <= mul_product;
         TagLateQ: late_power_q <= late_power_q + mul_product;
-        TagAid: aid_q <= mul_product;
         TagAmp: amp_seed_q <= 24'(mul_product);
-        TagSignal, TagDb: ;
-        default: term_q[3'(4'(mul_tag_out)-4'(TagPllAcc))] <= mul_product;
+        default: ;
       endcase
     end
 
@@ -537,7 +442,7 @@ module cph_loop_core
       magnitude_q <= cordic_magnitude;
     end
 
-    unique case (state_q)
+    unique case (step)
       // tracked component, turned so that a locked channel lies on I
       CoreLoad: begin
         if (sig == SigL5) begin
@@ -556,19 +461,29 @@ module cph_loop_core
           late_q_q   <= scale(late_i.q, sum_shift);
         end
         st_q <= state_i;
-        interval_q <= epoch_i[7:0] - state_i.last_epoch;
+        interval_q <= interval;
+        rescale_q <= !seed && state_i.long_posted && !state_i.long_sums && interval > 8'd1;
         costas_q <= (sig == SigCa) || (sig == SigL5 && sync_enable && !(state_i.sec_sync &&
             state_i.sec_known && !state_i.posted_sec));
       end
 
-      // seed from the FCWs in effect at the epoch
-      CoreSeedDiff: begin
-        code_diff_q <= $signed(code_fcw_next_i) - $signed(cfg_i.coef[CoefCodeBase]);
+      // The first dump at the long length carries sums about L times those the smoothed values
+      // were formed from, so these are raised before the dump is used.
+      CoreSquare: begin
+        if (rescale_q && issue == 3'd0) begin
+          st_q.amp <= 24'(times_length_sat(32'(st_q.amp), coh_target, 24));
+          st_q.power <= times_length_sat(st_q.power, coh_target, 32);
+          st_q.long_sums <= 1'b1;
+        end
+        if (rescale_q && issue == 3'd1) begin
+          st_q.quad  <= st_q.amp >> 1;
+          st_q.power <= times_length_sat(st_q.power, coh_target, 32);
+        end
       end
+
+      // seed of the discriminator history
       CoreSeedSet: begin
-        st_q.acc <= '0;
-        st_q.freq <= $signed(carr_fcw_next_i) <<< FreqFrac;
-        st_q.code_off <= (code_diff_q <<< FreqFrac) - aid_q;
+        st_q.long_sums <= 1'b0;
         st_q.amp <= amp_seed_q;
         // quadrature starts at the lock threshold, so a channel handed over in lock is
         // declared locked within a few dumps and one that is not stays with the FLL
@@ -578,8 +493,6 @@ module cph_loop_core
         st_q.have_prev <= 1'b1;
         st_q.prev_sign <= prompt_i_q[15];
         st_q.last_epoch <= epoch_i[7:0];
-        carr_fcw_q <= carr_fcw_next_i;
-        code_fcw_q <= code_fcw_next_i;
       end
 
       // smoothed amplitude, quadrature and prompt power
@@ -628,21 +541,6 @@ module cph_loop_core
         end
       end
 
-      // carrier filter
-      CoreAccPll: st_q.acc <= st_q.acc + term_q[CoefPllAcc];
-      CoreAccFll: st_q.acc <= st_q.acc + term_q[CoefFllAcc];
-      CoreFreqAcc: st_q.freq <= st_q.freq + (st_q.acc >>> (AccFrac - FreqFrac));
-      CoreFreqPll: st_q.freq <= st_q.freq + term_q[CoefPllFreq];
-      CoreFreqFll: st_q.freq <= st_q.freq + term_q[CoefFllFreq];
-      CoreCarrSum: carr_sum_q <= st_q.freq + term_q[CoefPllProp];
-      CoreCarrRound: carr_fcw_q <= 32'((carr_sum_q + 32'sd128) >>> FreqFrac);
-
-      // carrier-aided code rate
-      CoreCodeDll:   code_sum_q <= st_q.code_off + aid_q;
-      CoreCodeTerm:  code_sum_q <= code_sum_q + term_q[CoefDll];
-      CoreCodeRound: code_sum_q <= (code_sum_q + 32'sd128) >>> FreqFrac;
-      CoreCodeBase:  code_fcw_q <= cfg_i.coef[CoefCodeBase] + 32'(code_sum_q);
-
       // history for the next dump
       CoreSyncUpdate: begin
         st_q.prev_sign <= prompt_i_q[15];
@@ -654,21 +552,17 @@ module cph_loop_core
     endcase
   end
 
-  assign busy_o = (state_q != CoreIdle);
-  assign done_o = (state_q == CoreDone);
+  assign busy_o = (step != CoreIdle);
+  assign done_o = (step == CoreDone);
   assign state_o = st_q;
-  assign carr_fcw_o = carr_fcw_q;
-  assign code_fcw_o = code_fcw_q;
   assign coh_valid_o = coh_valid;
   assign coh_o = coh;
   assign sec_valid_o = sec_valid;
   assign sec_phase_o = sec_phase;
 
-  `CPH_ASSERT(CoreStartIdle, start_i |-> state_q == CoreIdle)
   `CPH_ASSERT(CoreDivStartFree, div_start |-> !div_busy)
   `CPH_ASSERT(CoreCordicStartFree, cordic_start |-> !cordic_busy)
-  `CPH_ASSERT(CoreRemainderRange, state_q == CoreSeedSet |-> div_remainder < 32'(SecPeriod))
-  `CPH_ASSERT_KNOWN(CoreStateKnown, state_q)
+  `CPH_ASSERT(CoreRemainderRange, step == CoreSeedSet |-> div_remainder < 32'(SecPeriod))
   `CPH_ASSERT(AmpSeedAfterCordic, mul_valid && mul_tag == TagAmp |-> $past(cordic_done_q))
 
 endmodule

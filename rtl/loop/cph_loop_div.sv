@@ -5,6 +5,7 @@ module cph_loop_div (
     input  logic               rst_ni,
     input  logic               start_i,
     input  logic               integer_i,
+    input  logic               round_i,
     input  logic               negate_i,
     input  logic        [47:0] dividend_i,
     input  logic        [31:0] divisor_i,
@@ -17,7 +18,8 @@ module cph_loop_div (
   typedef enum logic [1:0] {
     DivIdle,
     DivCheck,
-    DivRun
+    DivRun,
+    DivRound
   } div_state_e;
 
   localparam logic signed [15:0] RatioMax = 16'sh7FFF;
@@ -25,11 +27,12 @@ module cph_loop_div (
   div_state_e state_q;
   logic [5:0] count_q;
   logic negate_q;
+  logic round_q;
   logic overflow_q;
   logic done_q;
   logic [32:0] rem_q;
   logic [31:0] bits_q;
-  logic [15:0] quot_q;
+  logic [16:0] quot_q;
   logic [31:0] divisor_q;
 
   logic [32:0] rem_shift;
@@ -46,6 +49,7 @@ module cph_loop_div (
       state_q    <= DivIdle;
       count_q    <= '0;
       negate_q   <= 1'b0;
+      round_q    <= 1'b0;
       overflow_q <= 1'b0;
       done_q     <= 1'b0;
     end else begin
@@ -54,8 +58,9 @@ module cph_loop_div (
         DivIdle: begin
           if (start_i) begin
             state_q    <= integer_i ? DivRun : DivCheck;
-            count_q    <= integer_i ? 6'd32 : 6'd16;
+            count_q    <= integer_i ? 6'd32 : (round_i ? 6'd17 : 6'd16);
             negate_q   <= negate_i;
+            round_q    <= round_i && !integer_i;
             overflow_q <= 1'b0;
           end
         end
@@ -66,9 +71,13 @@ module cph_loop_div (
         DivRun: begin
           count_q <= count_q - 6'd1;
           if (count_q == 6'd1) begin
-            state_q <= DivIdle;
-            done_q  <= 1'b1;
+            state_q <= round_q ? DivRound : DivIdle;
+            done_q  <= !round_q;
           end
+        end
+        DivRound: begin
+          state_q <= DivIdle;
+          done_q  <= 1'b1;
         end
         default: state_q <= DivIdle;
       endcase
@@ -89,13 +98,15 @@ module cph_loop_div (
     end else if (state_q == DivRun) begin
       rem_q  <= take ? rem_diff[32:0] : rem_shift;
       bits_q <= {bits_q[30:0], 1'b0};
-      quot_q <= {quot_q[14:0], take};
+      quot_q <= {quot_q[15:0], take};
+    end else if (state_q == DivRound) begin
+      quot_q <= (quot_q >> 1) + 17'(quot_q[0]);
     end
   end
 
   // fractional result saturates to the signed 16-bit range
   logic [15:0] ratio_abs;
-  assign ratio_abs   = (overflow_q || quot_q[15]) ? RatioMax : quot_q[15:0];
+  assign ratio_abs   = (overflow_q || quot_q[16] || quot_q[15]) ? RatioMax : quot_q[15:0];
   assign ratio_o     = negate_q ? -$signed(ratio_abs) : $signed(ratio_abs);
 
   assign busy_o      = (state_q != DivIdle);

@@ -8,7 +8,7 @@ module cph_loop_mul #(
     input  logic                       valid_i,
     input  logic signed [        15:0] a_i,
     input  logic signed [        15:0] b_i,
-    input  logic        [         4:0] shift_i,
+    input  logic        [         5:0] shift_i,
     input  logic        [TagWidth-1:0] tag_i,
     output logic                       valid_o,
     output logic signed [        31:0] product_o,
@@ -17,7 +17,7 @@ module cph_loop_mul #(
 
   logic [1:0] valid_q;
   logic [1:0][TagWidth-1:0] tag_q;
-  logic [4:0] shift_q;
+  logic [5:0] shift_q;
 
   logic signed [31:0] full_q;
   logic signed [32:0] rounded;
@@ -32,7 +32,8 @@ module cph_loop_mul #(
     end else begin
       valid_q <= {valid_q[0], valid_i};
       tag_q   <= {tag_q[0], tag_i};
-      shift_q <= shift_i;
+      // a product of two 16-bit operands rounds to zero at any shift from 32 on
+      shift_q <= (shift_i > 6'd32) ? 6'd32 : shift_i;
     end
   end
 
@@ -42,7 +43,7 @@ module cph_loop_mul #(
     product_q <= 32'(rounded >>> shift_q);
   end
 
-  assign half = (shift_q == 5'd0) ? 33'sd0 : (33'sd1 <<< (shift_q - 5'd1));
+  assign half = (shift_q == 6'd0) ? 33'sd0 : (33'sd1 <<< (shift_q - 6'd1));
   assign rounded = 33'(full_q) + half;
 
   assign valid_o = valid_q[1];

@@ -11,6 +11,7 @@ package cph_loop_pkg;
   localparam int unsigned CtrlShiftLsb = 8;
   localparam int unsigned CtrlBlockLsb = 12;
   localparam int unsigned CtrlSmoothLsb = 16;
+  localparam int unsigned CtrlDllIntLsb = 20;
   localparam int unsigned CtrlLockLsb = 24;
 
   // coefficient slots
@@ -28,7 +29,7 @@ package cph_loop_pkg;
 
   // fractional bits of the discriminator outputs and integrators
   localparam int unsigned PhaseFrac = 14;
-  localparam int unsigned DllFrac = 13;
+  localparam int unsigned DllFrac = 15;
   localparam int unsigned AmpFrac = 8;
   localparam int unsigned FreqFrac = 8;
   localparam int unsigned AccFrac = 16;
@@ -43,6 +44,26 @@ package cph_loop_pkg;
 
   typedef logic signed [ErrWidth-1:0] err_t;
 
+  // value times the coherent length, by shifts and adds, five bits wider than a 32-bit operand
+  function automatic logic [36:0] times_length(logic [36:0] value, coh_e coh);
+    unique case (coh)
+      Coh2: return value <<< 1;
+      Coh4: return value <<< 2;
+      Coh5: return (value <<< 2) + value;
+      Coh10: return (value <<< 3) + (value <<< 1);
+      Coh20: return (value <<< 4) + (value <<< 2);
+      default: return value;
+    endcase
+  endfunction
+
+  // unsigned value times the coherent length, saturated to width bits
+  function automatic logic [31:0] times_length_sat(logic [31:0] value, coh_e coh,
+                                                   int unsigned width);
+    logic [36:0] product;
+    product = times_length(37'(value), coh);
+    return ((product >> width) != '0) ? 32'((37'd1 << width) - 37'd1) : 32'(product);
+  endfunction
+
   typedef struct packed {
     logic [4:0] shift;
     logic signed [15:0] mant;
@@ -52,6 +73,9 @@ package cph_loop_pkg;
     logic signed [31:0] acc;
     logic signed [31:0] freq;
     logic signed [31:0] code_off;
+    logic signed [7:0] carr_rem;
+    logic signed [5:0] aid_rem;
+    logic signed [7:0] code_rem;
     logic [23:0] amp;
     logic [23:0] quad;
     logic [31:0] power;
@@ -71,6 +95,8 @@ package cph_loop_pkg;
     sec_t sec_index;
     logic posted_sec;
     sec_t posted_phase;
+    logic long_posted;
+    logic long_sums;
     logic polarity;
     logic [15:0] cn0;
     logic phase_lock;
@@ -89,6 +115,7 @@ package cph_loop_pkg;
     CoreSquareWait,
     CoreSeedAmp,
     CoreSeedAid,
+    CoreSeedAidLow,
     CoreSeedWait,
     CoreSeedDiff,
     CoreSeedSet,
@@ -100,6 +127,8 @@ package cph_loop_pkg;
     CoreWaitDll,
     CoreLock,
     CoreFll,
+    CoreSyncUpdate,
+    CoreSyncPost,
     CoreBlock,
     CoreBlockMul,
     CoreBlockWait,
@@ -123,12 +152,10 @@ package cph_loop_pkg;
     CoreCodeTerm,
     CoreCodeRound,
     CoreCodeBase,
-    CoreSyncUpdate,
-    CoreSyncPost,
     CoreDone
   } core_state_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     TagPromptI,
     TagPromptQ,
     TagEarlyI,
@@ -144,7 +171,21 @@ package cph_loop_pkg;
     TagPllProp,
     TagFllAcc,
     TagFllFreq,
-    TagDll
+    TagDll,
+    TagDllInt,
+    TagScalePllAcc,
+    TagScalePllFreq,
+    TagScaleFllAcc,
+    TagScaleDllInt,
+    TagAidLow
   } mul_tag_e;
+
+  typedef struct packed {
+    logic valid;
+    mul_tag_e tag;
+    logic signed [15:0] a;
+    logic signed [15:0] b;
+    logic [5:0] shift;
+  } mul_req_t;
 
 endpackage

@@ -17,6 +17,7 @@ module cph_loop_sync
     input  sec_t              remainder_i,
     input  loop_state_t       state_i,
     output loop_state_t       state_o,
+    output logic              lengthen_o,
     output logic              coh_valid_o,
     output coh_e              coh_o,
     output logic              sec_valid_o,
@@ -85,6 +86,7 @@ module cph_loop_sync
   assign match = nh_search(state_i.window);
 
   // update posted with the result
+  logic lengthen_d, lengthen_q;
   logic coh_valid_d, coh_valid_q;
   coh_e coh_d, coh_q;
   logic sec_valid_d, sec_valid_q;
@@ -93,6 +95,7 @@ module cph_loop_sync
   // the other fields of the state pass through unchanged
   always_comb begin
     state_o = state_i;
+    lengthen_d = lengthen_q;
     coh_valid_d = coh_valid_q;
     coh_d = coh_q;
     sec_valid_d = sec_valid_q;
@@ -100,6 +103,7 @@ module cph_loop_sync
 
     unique case (step_i)
       CoreLoad: begin
+        lengthen_d = 1'b0;
         coh_valid_d = 1'b0;
         coh_d = Coh1;
         sec_valid_d = 1'b0;
@@ -115,6 +119,7 @@ module cph_loop_sync
         state_o.sec_index = '0;
         state_o.posted_sec = nh_sync_mode;
         state_o.posted_phase = '0;
+        state_o.long_posted = !(bit_sync_mode || nh_sync_mode);
         state_o.polarity = 1'b0;
         state_o.bit_sync = 1'b0;
         state_o.sec_sync = 1'b0;
@@ -177,6 +182,8 @@ module cph_loop_sync
           state_o.polarity = match.inverse;
           state_o.posted_sec = 1'b1;
           state_o.posted_phase = sec_after(state_i.sec_index, 6'(match.shift));
+          state_o.long_posted = 1'b1;
+          lengthen_d = !state_i.long_posted;
           sec_valid_d = 1'b1;
           sec_phase_d = sec_after(state_i.sec_index, 6'(match.shift));
           coh_valid_d = 1'b1;
@@ -190,6 +197,8 @@ module cph_loop_sync
         if (bit_sync_mode && state_i.bit_sync && !state_i.posted_sec && !state_i.sec_known) begin
           state_o.posted_sec = 1'b1;
           state_o.posted_phase = sec_after(state_i.bin, 6'(SecPeriod) - 6'(state_i.bit_phase));
+          state_o.long_posted = 1'b1;
+          lengthen_d = !state_i.long_posted;
           sec_valid_d = 1'b1;
           sec_phase_d = sec_after(state_i.bin, 6'(SecPeriod) - 6'(state_i.bit_phase));
           coh_valid_d = 1'b1;
@@ -201,13 +210,23 @@ module cph_loop_sync
     endcase
   end
 
-  always_ff @(posedge clk_i) begin
-    coh_valid_q <= coh_valid_d;
-    coh_q <= coh_d;
-    sec_valid_q <= sec_valid_d;
-    sec_phase_q <= sec_phase_d;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lengthen_q <= 1'b0;
+      coh_valid_q <= 1'b0;
+      coh_q <= Coh1;
+      sec_valid_q <= 1'b0;
+      sec_phase_q <= '0;
+    end else begin
+      lengthen_q <= lengthen_d;
+      coh_valid_q <= coh_valid_d;
+      coh_q <= coh_d;
+      sec_valid_q <= sec_valid_d;
+      sec_phase_q <= sec_phase_d;
+    end
   end
 
+  assign lengthen_o = lengthen_q;
   assign coh_valid_o = coh_valid_q;
   assign coh_o = coh_q;
   assign sec_valid_o = sec_valid_q;

@@ -265,7 +265,8 @@ package cph_pkg;
 
   // packed in the order of the LOOP_STATUS register, cn0 in the low bits
   typedef struct packed {
-    logic [5:0] rsvd;
+    logic [4:0] rsvd;
+    logic pilot_inv;
     logic [4:0] bit_phase;
     logic fll_on;
     logic sec_sync;

@@ -156,6 +156,7 @@ module tb_host
       loop_status[c].sec_sync   = c[3];
       loop_status[c].fll_on     = c[4];
       loop_status[c].bit_phase  = 5'(c);
+      loop_status[c].pilot_inv  = c[5];
       loop_status[c].rsvd       = '1;
     end
   end

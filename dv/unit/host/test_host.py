@@ -491,7 +491,8 @@ async def test_register_access(dut):
         state = (chan & 0x1F) | (((chan + 1) & 0xFF) << 8)
         expected = {0x00: state, 0x04: 0x1000 + chan, 0x08: 0x2000 + chan, 0x0C: 0x30 + chan,
                     0x10: 0xB0000000 + chan, 0x14: 0xA0000000 + chan, 0x18: (-chan) & 0xFFFFFFFF,
-                    0x1C: (0x100 + chan) | ((chan & 0x1F) << 16) | ((chan & 0x1F) << 21),
+                    0x1C: (0x100 + chan) | ((chan & 0x1F) << 16) | ((chan & 0x1F) << 21)
+                          | (((chan >> 5) & 1) << 26),
                     0x20: 0xC0000000 + chan, 0x24: 0xD0000000 + chan, 0x28: 0x40 + chan}
         for offset, value in expected.items():
             got = await env.read(CHAN_BASE + 0x40 * chan + offset)

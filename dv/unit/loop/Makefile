@@ -28,6 +28,8 @@ VERILOG_SOURCES = \
 	$(RTL_DIR)/loop/cph_loop_intake.sv \
 	$(RTL_DIR)/loop/cph_loop_sync.sv \
 	$(RTL_DIR)/loop/cph_loop_cn0.sv \
+	$(RTL_DIR)/loop/cph_loop_seq.sv \
+	$(RTL_DIR)/loop/cph_loop_filter.sv \
 	$(RTL_DIR)/loop/cph_loop_core.sv \
 	$(RTL_DIR)/loop/cph_loop.sv \
 	$(CURDIR)/tb_loop.sv

@@ -35,7 +35,8 @@ SNAP_FIELDS = [
 SNAP_WR_BITS = 1 + 4 + sum(w for _, w in SNAP_FIELDS)
 # loop_status_t from its top bit down, cn0 in the low bits as in LOOP_STATUS
 STATUS_FIELDS = [
-    ("rsvd", 6),
+    ("rsvd", 5),
+    ("pilot_inv", 1),
     ("bit_phase", 5),
     ("fll_on", 1),
     ("sec_sync", 1),
