@@ -209,7 +209,7 @@ class CphDriver:
             if coefs is None:
                 try:
                     import cph_loopcoef
-                    coefs = cph_loopcoef.default_coefs()
+                    coefs = cph_loopcoef.loops(15.0, 5.0, 1.0)[1]
                 except ImportError:
                     coefs = [0] * 8
             await self.write(REG["LOOP_CTRL"], ctrl)

@@ -19,7 +19,7 @@ COH_CODES = {1: 0, 2: 1, 4: 2, 5: 3, 10: 4, 20: 5}
 
 # fractional bits, as in cph_loop_pkg
 PHASE_FRAC = 14
-DLL_FRAC = 13
+DLL_FRAC = 15
 FREQ_FRAC = 8
 ACC_FRAC = 16
 FLL_FRAC = 16
@@ -71,8 +71,10 @@ def loop_response(filt, length):
 
 
 def noise_bandwidth(filt_factory, period, length):
-    h = loop_response(filt_factory(), length)
-    return float(np.sum(h * h)) / (2.0 * period)
+    # the bisection also tries unstable loops, whose response overflows
+    with np.errstate(over="ignore", invalid="ignore"):
+        h = loop_response(filt_factory(), length)
+        return float(np.sum(h * h)) / (2.0 * period)
 
 
 def pll_filter(c0, c1, c2):
@@ -86,8 +88,24 @@ def pll_filter(c0, c1, c2):
     return step
 
 
-def dll_filter(c5):
-    return lambda err: c5 * err
+def dll_filter(c5, integral=0.0):
+    state = {"off": 0.0}
+
+    def step(err):
+        state["off"] += integral * err
+        return state["off"] + c5 * err
+
+    return step
+
+
+def dll_shift(dll_bn, period):
+    """Default DLL integrator shift, which puts the integrator zero near a quarter of the loop gain."""
+    return min(15, max(1, round(math.log2(1.0 / (dll_bn * period)))))
+
+
+def dll_length(c5, shift):
+    """Impulse response length that covers the slow mode of the integrator as well."""
+    return int(1000 + 10.0 / max(c5, 1e-6) + (8 << shift if shift else 0))
 
 
 def fll_bandwidth(f3, f4, period, length):
@@ -130,12 +148,12 @@ def fll_gains(bn, period, scale=1.0):
 
 
 @functools.lru_cache(maxsize=64)
-def design(pll_bn, fll_bn, dll_bn, coh_ms, spacing=1.0):
+def design(pll_bn, fll_bn, dll_bn, coh_ms, spacing=1.0, shift=None):
     """Gains in cycles (carrier) and chips (code) per interval, solved so
     that the realized noise bandwidth of the delayed z-domain loop is the
-    requested one."""
+    requested one. shift is the DLL integrator shift, None for the default
+    and 0 for a first-order DLL."""
     period = coh_ms * 1e-3
-    length = int(1000 + 10.0 / (dll_bn * period))
 
     def pll_bw(scale):
         c0, c1, c2 = pll_gains(pll_bn, period, scale)
@@ -149,13 +167,19 @@ def design(pll_bn, fll_bn, dll_bn, coh_ms, spacing=1.0):
         fll_scale = solve(fll_bn, lambda s: fll_bandwidth(*fll_gains(fll_bn, period, s), period, 4000))
         f3, f4 = fll_gains(fll_bn, period, fll_scale)
 
+    if shift is None:
+        shift = dll_shift(dll_bn, period)
+    step = 2.0 ** -shift if shift else 0.0
+    length = dll_length(4.0 * dll_bn * period, shift)
+
     def dll_bw(scale):
-        return noise_bandwidth(lambda: dll_filter(4.0 * dll_bn * period * scale), period, length)
+        c5 = 4.0 * dll_bn * period * scale
+        return noise_bandwidth(lambda: dll_filter(c5, c5 * step), period, length)
 
     dll_scale = solve(dll_bn, dll_bw)
     c5 = 4.0 * dll_bn * period * dll_scale
-    return {"pll": (c0, c1, c2), "fll": (f3, f4), "dll": c5, "period": period,
-            "spacing": spacing}
+    return {"pll": (c0, c1, c2), "fll": (f3, f4), "dll": c5, "dll_integral": c5 * step,
+            "dll_shift": shift, "period": period, "spacing": spacing}
 
 
 def coefficients(gains, sig=SIG_CA):
@@ -182,7 +206,7 @@ def coefficients(gains, sig=SIG_CA):
 
 
 def ctrl_word(enable=True, sig=SIG_CA, keep_fll=False, sync=False, coh_ms=1, sum_shift=None,
-              block_shift=7, smooth_shift=6, lock_cn0=28):
+              block_shift=7, smooth_shift=6, dll_shift=0, lock_cn0=28):
     if sum_shift is None:
         sum_shift = 1 + math.ceil(math.log2(coh_ms))
     return ((1 if enable else 0)
@@ -193,13 +217,16 @@ def ctrl_word(enable=True, sig=SIG_CA, keep_fll=False, sync=False, coh_ms=1, sum
             | (sum_shift & 0xF) << 8
             | (block_shift & 0xF) << 12
             | (smooth_shift & 0xF) << 16
+            | (dll_shift & 0xF) << 20
             | (lock_cn0 & 0xFF) << 24)
 
 
-def loops(pll_bn, fll_bn, dll_bn, coh_ms=1, sig=SIG_CA, spacing=1.0, **ctrl):
-    """(ctrl, [coef0..coef7]) for cph.loops(ch, pll_bn, fll_bn, dll_bn, coh_ms)."""
-    gains = design(pll_bn, fll_bn, dll_bn, coh_ms, spacing)
-    return ctrl_word(sig=sig, coh_ms=coh_ms, **ctrl), coefficients(gains, sig)
+def loops(pll_bn, fll_bn, dll_bn, coh_ms=1, sig=SIG_CA, spacing=1.0, dll_shift=None, **ctrl):
+    """(ctrl, [coef0..coef7]) for cph.loops(ch, pll_bn, fll_bn, dll_bn, coh_ms). dll_shift is
+    the DLL integrator shift, None for the default and 0 for a first-order DLL."""
+    gains = design(pll_bn, fll_bn, dll_bn, coh_ms, spacing, dll_shift)
+    word = ctrl_word(sig=sig, coh_ms=coh_ms, dll_shift=gains["dll_shift"], **ctrl)
+    return word, coefficients(gains, sig)
 
 
 def pack_cfg(ctrl, coefs):
@@ -210,9 +237,8 @@ def pack_cfg(ctrl, coefs):
     return value
 
 
-def realized(ctrl, coefs, coh_ms=1, spacing=1.0):
-    """Noise bandwidths of the quantized coefficient words (PLL, FLL, DLL)."""
-    period = coh_ms * 1e-3
+def word_gains(ctrl, coefs, coh_ms=1, spacing=1.0):
+    """Per-update gains (as design() returns them) of quantized words applied at coh_ms."""
     samples = EPOCH_SAMPLES * coh_ms
     fcw_per_cycle = 2.0 ** 32 / samples
     phase_unit = 2.0 * math.pi * 2 ** PHASE_FRAC
@@ -223,10 +249,120 @@ def realized(ctrl, coefs, coh_ms=1, spacing=1.0):
     f4 = decode(coefs[4]) * 2 ** FLL_FRAC / (fcw_per_cycle * 2 ** FREQ_FRAC)
     slope = 4.0 * (1.0 - spacing / 2.0)
     c5 = decode(coefs[5]) * slope * 2 ** DLL_FRAC / (fcw_per_cycle * 2 ** FREQ_FRAC)
+    shift = (ctrl >> 20) & 0xF
+    return {"pll": (c0, c1, c2), "fll": (f3, f4), "dll": c5,
+            "dll_integral": c5 * 2.0 ** -shift if shift else 0.0, "dll_shift": shift,
+            "period": coh_ms * 1e-3, "spacing": spacing}
+
+
+def presync_gains(ctrl, coefs, spacing=1.0):
+    """Per-update gains of the 1 ms loop that runs until the long coherent length is posted.
+    The products are scaled by 1 / L^2 (c0 e), 1 / L (c1 e, c3 f and the DLL integrator)
+    and 1 (the rest)."""
+    length = next(ms for ms, code in COH_CODES.items() if code == (ctrl >> 5) & 7)
+    gains = word_gains(ctrl, coefs, 1, spacing)
+    c0, c1, c2 = gains["pll"]
+    f3, f4 = gains["fll"]
+    gains["pll"] = (c0 / length ** 2, c1 / length, c2)
+    gains["fll"] = (f3 / length, f4)
+    gains["dll_integral"] /= length
+    return gains
+
+
+def realized(ctrl, coefs, coh_ms=1, spacing=1.0, gains=None):
+    """Noise bandwidths (PLL, FLL, DLL) of the quantized words, or of the given per-update gains."""
+    if gains is None:
+        gains = word_gains(ctrl, coefs, coh_ms, spacing)
+    period = gains["period"]
+    c0, c1, c2 = gains["pll"]
+    f3, f4 = gains["fll"]
+    c5 = gains["dll"]
+    integral = gains["dll_integral"]
     pll = noise_bandwidth(lambda: pll_filter(c0, c1, c2), period, 4000)
     fll = fll_bandwidth(f3, f4, period, 4000) if f3 else 0.0
-    dll = noise_bandwidth(lambda: dll_filter(c5), period, int(1000 + 10.0 / (max(c5, 1e-6))))
+    dll = noise_bandwidth(lambda: dll_filter(c5, integral), period,
+                          dll_length(c5, gains["dll_shift"]))
     return pll, fll, dll
+
+
+def open_loop(loop, gains):
+    """Numerator and denominator of the open loop G(z) in powers of z^-1: the filter, two
+    intervals of delay and the interval average of the NCO (PLL and DLL) or of the two
+    frequencies the discriminator compares (FLL)."""
+    integrator = np.array([1.0, -1.0])
+    delay_average = np.array([0.0, 0.0, 0.5, 0.5])
+    if loop == "pll":
+        c0, c1, c2 = gains["pll"]
+        square = np.convolve(integrator, integrator)
+        filt = c2 * square + np.pad(c1 * integrator, (0, 1)) + np.pad([c0], (0, 2))
+        return np.convolve(filt, delay_average), np.convolve(square, integrator)
+    if loop == "fll":
+        f3, f4 = gains["fll"]
+        square = np.convolve(integrator, integrator)
+        filt = np.pad(f4 * integrator, (0, 1)) + np.pad([f3], (0, 2))
+        return np.convolve(filt, delay_average), square
+    c5 = gains["dll"]
+    if not gains["dll_integral"]:
+        return c5 * delay_average, integrator
+    filt = c5 * integrator + np.pad([gains["dll_integral"]], (0, 1))
+    return np.convolve(filt, delay_average), np.convolve(integrator, integrator)
+
+
+def closed_loop_radius(num, den, gain):
+    """Largest pole magnitude of 1 + gain G(z)."""
+    size = max(len(num), len(den))
+    poly = np.pad(den, (0, size - len(den))) + gain * np.pad(num, (0, size - len(num)))
+    poly = np.trim_zeros(poly, "b")
+    return float(np.max(np.abs(np.roots(poly))))
+
+
+def closed_loop_bandwidth(loop, gains, length=None):
+    """One-sided noise bandwidth of H = G / (1 + G) from its impulse response, in hertz."""
+    if length is None:
+        length = dll_length(gains["dll"], gains["dll_shift"]) if loop == "dll" else 4000
+    num, den = open_loop(loop, gains)
+    size = max(len(num), len(den))
+    num = np.pad(num, (0, size - len(num)))
+    den = np.pad(den, (0, size - len(den))) + num
+    h = np.zeros(length)
+    for k in range(length):
+        value = num[k] if k < size else 0.0
+        for i in range(1, min(k, size - 1) + 1):
+            value -= den[i] * h[k - i]
+        h[k] = value / den[0]
+    return float(np.sum(h * h)) / (2.0 * gains["period"])
+
+
+def gain_margins(loop, gains, limit=1e6):
+    """Lowest and highest factors on the nominal loop gain that keep the loop stable. The
+    lower margin is 0 when the loop stays stable down to zero gain, and None is returned
+    when the nominal loop is unstable."""
+    num, den = open_loop(loop, gains)
+
+    def stable(gain):
+        return closed_loop_radius(num, den, gain) < 1.0
+
+    if not stable(1.0):
+        return None
+
+    def edge(inside, outside):
+        for _ in range(60):
+            mid = math.sqrt(inside * outside)
+            if stable(mid):
+                inside = mid
+            else:
+                outside = mid
+        return inside
+
+    upper = 2.0
+    while stable(upper) and upper < limit:
+        upper *= 2.0
+    up = edge(upper / 2.0, upper) if upper < limit else math.inf
+    lower = 0.5
+    while stable(lower) and lower > 1.0 / limit:
+        lower /= 2.0
+    down = edge(lower * 2.0, lower) if lower > 1.0 / limit else 0.0
+    return down, up
 
 
 if __name__ == "__main__":

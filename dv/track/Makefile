@@ -15,7 +15,7 @@ DV_DIR := $(abspath ..)
 TOPLEVEL_LANG = verilog
 SIM = verilator
 COCOTB_TOPLEVEL = tb_top
-COCOTB_TEST_MODULES = test_track
+COCOTB_TEST_MODULES = test_track,test_coherent
 SIM_BUILD = $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE ?= $(BUILD_DIR)/results_track.xml
 VERILOG_SOURCES = $(DV_DIR)/top/tb_top.sv

@@ -52,6 +52,12 @@ class Emitter:
         drift = self.doppler * n + 0.5 * self.rate * n * n
         return self.delay + self.code_fcw / FCW_SCALE * n + AID_RATIO[self.cfg.sig] * drift
 
+    def data_bits(self, count):
+        """Signs of the data bits that the first count samples carry, by symbol index."""
+        last_epoch = int(np.floor(float(self.code(count - 1)))) // self.epoch_chips
+        rng = np.random.default_rng(self.seed)
+        return 1.0 - 2.0 * rng.integers(0, 2, size=(last_epoch + self.sec_offset) // self.symbol_epochs + 1)
+
     def baseband(self, count):
         n = np.arange(count, dtype=np.int64)
         position = self.code(n)
@@ -61,10 +67,8 @@ class Emitter:
         data, data_en, pilot, _ = self.cfg.primary().chips(chip)
         data_pm = 1.0 - 2.0 * (data ^ ((self.cfg.nh_data >> sec) & 1))
         pilot_pm = 1.0 - 2.0 * (pilot ^ ((self.cfg.nh_pilot >> sec) & 1))
-        rng = np.random.default_rng(self.seed)
         symbols = (epoch + self.sec_offset) // self.symbol_epochs
-        bits = 1.0 - 2.0 * rng.integers(0, 2, size=int(symbols.max()) + 1)
-        data_pm = data_pm * bits[symbols]
+        data_pm = data_pm * self.data_bits(count)[symbols]
         if self.cfg.sig == SIG_CA:
             signal = data_pm.astype(np.complex128)
         elif self.cfg.sig == SIG_L5:
@@ -149,5 +153,6 @@ def loop_words(sig, samples, pll_bt=0.015, fll_bt=0.005, dll_bt=0.01, base=None,
     coefs = cph_loopcoef.coefficients(gains, sig)
     if base is not None:
         coefs[7] = base & 0xFFFFFFFF
+    ctrl.setdefault("dll_shift", gains["dll_shift"])
     ctrl_word = cph_loopcoef.ctrl_word(sig=sig, coh_ms=1, **ctrl)
     return ctrl_word, coefs

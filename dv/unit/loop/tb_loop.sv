@@ -6,7 +6,7 @@ module tb_loop;
 
   localparam int NumEngines = 4;
   localparam int NumChannels = NumEngines * NumSlots;
-  localparam int NoiseDepth = 1 << 19;
+  localparam int NoiseDepth = 1 << 21;
   localparam int SumsPerDump = 6;
   localparam real SampleRate = 40.0e6;
   localparam real EpochSamples = 40000.0;
@@ -15,6 +15,8 @@ module tb_loop;
   localparam real Fcw = 4294967296.0;
   localparam int IdleTimeout = 40000;
   localparam logic [SecPeriod-1:0] Nh20 = 20'h72B20;
+  localparam logic [9:0] Nh10 = 10'h2B0;
+  localparam logic [SecPeriod-1:0] NhData = {Nh10, Nh10};
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -25,13 +27,17 @@ module tb_loop;
   logic done;
   logic load_noise;
   int epochs;
+  int channels;
   int sig_mode;
   int amplitude_milli;
+  int dopp_start_mhz;
   int dopp_offset_mhz;
+  int dopp_fine_nhz;
   int dopp_rate_mhz;
   int code_offset_milli;
   int phase_offset_milli;
   int data_on;
+  int l5_data_on;
   int nh_on;
   int nh_base;
   int bit_base;
@@ -44,6 +50,7 @@ module tb_loop;
   int hook_delay;
   int hook_steer_delta;
   int record_on;
+  int data_seed;
   logic py_cfg_valid;
   chan_t py_cfg_chan;
   loop_cfg_t py_cfg;
@@ -65,6 +72,8 @@ module tb_loop;
   int sec_aligned;
   int j_of[NumChannels];
   int t_of[NumChannels];
+  coh_e coh_now[NumChannels];
+  coh_e coh_posted[NumChannels];
 
   // DUT
   logic [NumEngines-1:0] dump_valid;
@@ -110,6 +119,7 @@ module tb_loop;
   logic [31:0] carr_fcw[NumChannels];
   logic [31:0] code_fcw[NumChannels];
   logic [NumChannels-1:0] posted_now;
+  logic [NumChannels-1:0] dumped;
   logic [NumChannels-1:0] seeding;
   real phase_err[NumChannels];
   real code_err[NumChannels];
@@ -120,6 +130,12 @@ module tb_loop;
   int last_post_cycle;
   int burst_start;
   int bit_value[NumChannels];
+  int symbol_value[NumChannels];
+  int unsigned random_state;
+  real sum_pilot[NumChannels][SumsPerDump];
+  real sum_data[NumChannels][SumsPerDump];
+  real last_phase[NumChannels];
+  real last_tau[NumChannels];
   int result_fd;
   logic [$bits(cph_loop_pkg::loop_state_t)-1:0] hook_state_before;
 
@@ -171,7 +187,7 @@ module tb_loop;
     if (post.valid) begin
       last_post_cycle <= cycle;
       posts <= posts + 1;
-      if (posted_now[post.chan]) begin
+      if (posted_now[post.chan] || !dumped[post.chan]) begin
         extra_posts <= extra_posts + 1;
       end
       posted_now[post.chan] <= 1'b1;
@@ -234,10 +250,28 @@ module tb_loop;
     return 32'($rtoi(hz * Fcw / SampleRate + (hz < 0.0 ? -0.5 : 0.5)));
   endfunction
 
-  // one interval of one channel: sums from the truth and the NCOs in effect
-  task automatic correlate(int ch, int k, ref cplx_t early, ref cplx_t prompt, ref cplx_t late);
-    real df, amp, mean_phase, tau, half, re, im, sign, rc, rate;
-    int base;
+  // every run seeds its own bit generator, so that no test depends on the tests run before it
+  function automatic int random_bit();
+    random_state = random_state * 32'd1664525 + 32'd1013904223;
+    return int'(random_state[31]);
+  endfunction
+
+  function automatic int coh_epochs(coh_e coh);
+    case (coh)
+      Coh2: return 2;
+      Coh4: return 4;
+      Coh5: return 5;
+      Coh10: return 10;
+      Coh20: return 20;
+      default: return 1;
+    endcase
+  endfunction
+
+  // one epoch of one channel from the truth and the NCOs in effect, added to the open interval
+  task automatic correlate(int ch, int k);
+    real df, amp, mean_phase, tau, half, re, im, sign, rc, rate, data_sign;
+    real shape[3];
+    int base, words;
     df = freq_true[ch] - fcw_hz(carr_fcw[ch]);
     amp = real'(amplitude_milli) / 1000.0 * sinc(df * Period);
     mean_phase = phase_err[ch] + df * Period / 2.0 + rate_true * Period * Period / 6.0;
@@ -245,36 +279,45 @@ module tb_loop;
     rate = chip_rate() * (1.0 + freq_true[ch] / carrier());
     tau = code_err[ch] + (rate - rc) * Period / 2.0;
     half = 0.5;
+    shape[0] = triangle(half - tau);
+    shape[1] = triangle(tau);
+    shape[2] = triangle(half + tau);
     sign = 1.0;
     if (data_on != 0 && bit_value[ch] != 0) sign = -sign;
     if (nh_on != 0 && (Nh20[j_of[ch]] ^ Nh20[t_of[ch]])) sign = -sign;
     re = amp * sign * $cos(TwoPi * mean_phase);
     im = amp * sign * $sin(TwoPi * mean_phase);
-    base = (((k - 1) * NumChannels + ch) * SumsPerDump) % NoiseDepth;
-    if (sig_mode == 2) begin
-      // pilot on the quadrature axis
-      early.i = to_sum(-im * triangle(half - tau) + real'(noise[base+0]));
-      early.q = to_sum(re * triangle(half - tau) + real'(noise[base+1]));
-      prompt.i = to_sum(-im * triangle(tau) + real'(noise[base+2]));
-      prompt.q = to_sum(re * triangle(tau) + real'(noise[base+3]));
-      late.i = to_sum(-im * triangle(half + tau) + real'(noise[base+4]));
-      late.q = to_sum(re * triangle(half + tau) + real'(noise[base+5]));
-    end else begin
-      early.i = to_sum(re * triangle(half - tau) + real'(noise[base+0]));
-      early.q = to_sum(im * triangle(half - tau) + real'(noise[base+1]));
-      prompt.i = to_sum(re * triangle(tau) + real'(noise[base+2]));
-      prompt.q = to_sum(im * triangle(tau) + real'(noise[base+3]));
-      late.i = to_sum(re * triangle(half + tau) + real'(noise[base+4]));
-      late.q = to_sum(im * triangle(half + tau) + real'(noise[base+5]));
+    words = (sig_mode == 2 && l5_data_on != 0) ? 2 * SumsPerDump : SumsPerDump;
+    base = (((k - 1) * channels + ch) * words) % NoiseDepth;
+    for (int n = 0; n < 3; n++) begin
+      if (sig_mode == 2) begin
+        // pilot on the quadrature axis
+        sum_pilot[ch][2*n] += -im * shape[n] + real'(noise[(base+2*n)%NoiseDepth]);
+        sum_pilot[ch][2*n+1] += re * shape[n] + real'(noise[(base+2*n+1)%NoiseDepth]);
+      end else begin
+        sum_data[ch][2*n] += re * shape[n] + real'(noise[(base+2*n)%NoiseDepth]);
+        sum_data[ch][2*n+1] += im * shape[n] + real'(noise[(base+2*n+1)%NoiseDepth]);
+      end
     end
-    if (record_on != 0) begin
-      $fdisplay(result_fd, "%0d %0d %.9e %.9e %0d", k, ch, mean_phase, tau, status[ch]);
+
+    // L5 data component, NH10 and symbols on I5
+    if (sig_mode == 2 && l5_data_on != 0) begin
+      data_sign = (symbol_value[ch] != 0) ? -1.0 : 1.0;
+      if (NhData[j_of[ch]] ^ Nh10[t_of[ch]%10]) data_sign = -data_sign;
+      re = amp * data_sign * $cos(TwoPi * mean_phase);
+      im = amp * data_sign * $sin(TwoPi * mean_phase);
+      for (int n = 0; n < 3; n++) begin
+        sum_data[ch][2*n] += re * shape[n] + real'(noise[(base+SumsPerDump+2*n)%NoiseDepth]);
+        sum_data[ch][2*n+1] += im * shape[n] + real'(noise[(base+SumsPerDump+2*n+1)%NoiseDepth]);
+      end
     end
+
+    last_phase[ch] = mean_phase;
+    last_tau[ch] = tau;
     phase_err[ch] = phase_err[ch] + df * Period + rate_true * Period * Period / 2.0;
     freq_true[ch] = freq_true[ch] + rate_true * Period;
     code_err[ch] = code_err[ch] + (rate - rc) * Period;
   endtask
-
 
   // hooks fire relative to the take of hook_ch in epoch hook_epoch
   always @(posedge clk) begin
@@ -333,10 +376,13 @@ module tb_loop;
   endtask
 
   task automatic run();
-    cplx_t early, prompt, late;
     logic [31:0] used_carr, used_code;
     logic applied, from_loop;
     int expected;
+    int length;
+    int index;
+    int applied_coh;
+    int applied_sec;
     string path;
 
     burst_max = 0;
@@ -351,23 +397,33 @@ module tb_loop;
     hook_posted = 0;
     hook_state_same = 0;
     hook_seed_ok = 0;
+    dumped = '0;
+    seeding = '0;
     rate_true = real'(dopp_rate_mhz) / 1000.0;
+    random_state = data_seed;
     if (record_on != 0) begin
       if (!$value$plusargs("result_file=%s", path)) $fatal(1, "no +result_file");
       result_fd = $fopen(path, "w");
     end
 
-    for (int ch = 0; ch < NumChannels; ch++) begin
+    for (int ch = 0; ch < channels; ch++) begin
       real dopp;
-      dopp = -3000.0 + 170.0 * real'(ch);
-      freq_true[ch] = dopp + real'(dopp_offset_mhz) / 1000.0;
+      dopp = real'(dopp_start_mhz) / 1000.0 + 170.0 * real'(ch);
+      freq_true[ch] = dopp + real'(dopp_offset_mhz) / 1000.0 + real'(dopp_fine_nhz) * 1.0e-9;
       phase_err[ch] = real'(phase_offset_milli) / 1000.0;
       code_err[ch] = real'(code_offset_milli) / 1000.0;
       carr_fcw[ch] = hz_fcw(dopp);
       code_fcw[ch] = 32'($rtoi(chip_rate() * (1.0 + dopp / carrier()) * Fcw / SampleRate + 0.5));
       j_of[ch] = 0;
       t_of[ch] = (nh_on != 0) ? (ch + nh_base) % SecPeriod : 0;
-      bit_value[ch] = $urandom_range(1);
+      coh_now[ch] = Coh1;
+      coh_posted[ch] = Coh1;
+      for (int n = 0; n < SumsPerDump; n++) begin
+        sum_pilot[ch][n] = 0.0;
+        sum_data[ch][n] = 0.0;
+      end
+      bit_value[ch] = random_bit();
+      if (sig_mode == 2 && l5_data_on != 0) symbol_value[ch] = random_bit();
       if (steer_on != 0) begin
         pend_valid[ch] = 1'b1;
         pend_loop[ch] = 1'b0;
@@ -385,56 +441,87 @@ module tb_loop;
       @(negedge clk);
       epoch_now = k;
       posted_now = '0;
-      for (int ch = 0; ch < NumChannels; ch++) begin
-        correlate(ch, k, early, prompt, late);
+      for (int ch = 0; ch < channels; ch++) begin
+        correlate(ch, k);
+        used_carr = carr_fcw[ch];
+        used_code = code_fcw[ch];
         j_of[ch] = (j_of[ch] + 1) % SecPeriod;
         t_of[ch] = (nh_on != 0) ? (t_of[ch] + 1) % SecPeriod : 0;
         if (data_on != 0 && (k + SecPeriod - (ch + bit_base) % SecPeriod) % SecPeriod == 0) begin
-          bit_value[ch] = $urandom_range(1);
+          bit_value[ch] = random_bit();
         end
-        used_carr = carr_fcw[ch];
-        used_code = code_fcw[ch];
-        applied = 1'b0;
-        from_loop = 1'b0;
-        if (pend_valid[ch]) begin
-          applied = 1'b1;
-          from_loop = pend_loop[ch];
-          carr_fcw[ch] = pend[ch].carr_fcw;
-          code_fcw[ch] = pend[ch].code_fcw;
-          if (pend[ch].sec_valid) j_of[ch] = int'(pend[ch].sec_phase);
-          if (pend[ch].coh_valid && pend[ch].coh != Coh1) bad_coh++;
-          pend_valid[ch] = 1'b0;
+        if (sig_mode == 2 && l5_data_on != 0 && t_of[ch] % 10 == 0) begin
+          symbol_value[ch] = random_bit();
         end
-        mbox[ch] = '0;
-        mbox[ch].sums[SumDataEarly] = (sig_mode == 2) ? '0 : early;
-        mbox[ch].sums[SumDataPrompt] = (sig_mode == 2) ? '0 : prompt;
-        mbox[ch].sums[SumDataLate] = (sig_mode == 2) ? '0 : late;
-        mbox[ch].sums[SumPilotEarly] = (sig_mode == 2) ? early : '0;
-        mbox[ch].sums[SumPilotPrompt] = (sig_mode == 2) ? prompt : '0;
-        mbox[ch].sums[SumPilotLate] = (sig_mode == 2) ? late : '0;
-        mbox[ch].hdr.epoch = 32'(k);
-        mbox[ch].hdr.rx_time = 64'(k) * 64'd40000;
-        mbox[ch].hdr.carr_fcw_used = used_carr;
-        mbox[ch].hdr.code_fcw_used = used_code;
-        mbox[ch].hdr.carr_fcw_next = carr_fcw[ch];
-        mbox[ch].hdr.code_fcw_next = code_fcw[ch];
-        mbox[ch].hdr.gen = gen[ch];
-        mbox[ch].hdr.flags.applied = applied;
-        mbox[ch].hdr.flags.loop = from_loop;
-        seeding[ch] = dut.seed_q[ch];
+
+        // dump epoch of the length in effect, then the pending update
+        length = coh_epochs(coh_now[ch]);
+        index = j_of[ch];
+        dumped[ch] = (j_of[ch] % length == 0);
+        seeding[ch] = dumped[ch] && dut.seed_q[ch];
+        applied_coh = -1;
+        applied_sec = -1;
+        if (dumped[ch]) begin
+          applied = 1'b0;
+          from_loop = 1'b0;
+          if (pend_valid[ch]) begin
+            applied = 1'b1;
+            from_loop = pend_loop[ch];
+            carr_fcw[ch] = pend[ch].carr_fcw;
+            code_fcw[ch] = pend[ch].code_fcw;
+            if (pend[ch].sec_valid) begin
+              j_of[ch] = int'(pend[ch].sec_phase);
+              applied_sec = j_of[ch];
+            end
+            if (pend[ch].coh_valid) begin
+              if (pend[ch].coh != Coh1 && pend[ch].coh != coh_e'(cfg_saved[ch].ctrl[7:5])) begin
+                bad_coh++;
+              end
+              coh_now[ch] = pend[ch].coh;
+              coh_posted[ch] = pend[ch].coh;
+              applied_coh = int'(pend[ch].coh);
+            end
+            pend_valid[ch] = 1'b0;
+          end
+          mbox[ch] = '0;
+          for (int n = 0; n < 3; n++) begin
+            mbox[ch].sums[SumDataEarly+n].i = to_sum(sum_data[ch][2*n]);
+            mbox[ch].sums[SumDataEarly+n].q = to_sum(sum_data[ch][2*n+1]);
+            mbox[ch].sums[SumPilotEarly+n].i = to_sum(sum_pilot[ch][2*n]);
+            mbox[ch].sums[SumPilotEarly+n].q = to_sum(sum_pilot[ch][2*n+1]);
+          end
+          for (int n = 0; n < SumsPerDump; n++) begin
+            sum_pilot[ch][n] = 0.0;
+            sum_data[ch][n] = 0.0;
+          end
+          mbox[ch].hdr.epoch = 32'(k);
+          mbox[ch].hdr.rx_time = 64'(k) * 64'd40000;
+          mbox[ch].hdr.carr_fcw_used = used_carr;
+          mbox[ch].hdr.code_fcw_used = used_code;
+          mbox[ch].hdr.carr_fcw_next = carr_fcw[ch];
+          mbox[ch].hdr.code_fcw_next = code_fcw[ch];
+          mbox[ch].hdr.gen = gen[ch];
+          mbox[ch].hdr.flags.applied = applied;
+          mbox[ch].hdr.flags.loop = from_loop;
+        end
+        if (record_on != 0) begin
+          $fdisplay(result_fd, "%0d %0d %.9e %.9e %0d %0d %0d %0d %0d %0d %0d %0d %0d", k, ch,
+                    last_phase[ch], last_tau[ch], status[ch], dumped[ch], length, index,
+                    t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code);
+        end
       end
       entry = take ? mbox[take_sel] : ~mbox[take_sel];
 
-      // all channels dump in one sample, slot by slot
+      // dumps of one sample, slot by slot
       expected = 0;
       burst_start = cycle;
       for (int s = 0; s < NumSlots; s++) begin
         for (int e = 0; e < NumEngines; e++) begin
           int ch;
           ch = e * NumSlots + s;
-          dump_valid[e] = loop_mode[ch];
+          dump_valid[e] = loop_mode[ch] && dumped[ch];
           dump_slot[e] = slot_t'(s);
-          if (loop_mode[ch]) begin
+          if (loop_mode[ch] && dumped[ch]) begin
             mbox_flag[ch] = 1'b1;
             expected++;
           end
@@ -446,9 +533,10 @@ module tb_loop;
       burst_last = last_post_cycle - burst_start;
       if (expected > 0 && burst_last > burst_max) burst_max = burst_last;
 
-      for (int ch = 0; ch < NumChannels; ch++) begin
+      for (int ch = 0; ch < channels; ch++) begin
         if (mbox_flag[ch]) missing_posts++;
-        if (loop_mode[ch] && !posted_now[ch] && !(k == hook_epoch && ch == hook_ch)) begin
+        if (loop_mode[ch] && dumped[ch] && !posted_now[ch] &&
+            !(k == hook_epoch && ch == hook_ch)) begin
           missing_posts++;
         end
         if (seeding[ch] && posted_now[ch]) begin
@@ -463,13 +551,14 @@ module tb_loop;
       end
       if (k == hook_epoch + 1 && hook_kind == 3) begin
         hook_seed_ok = posted_now[hook_ch] && seeding[hook_ch] &&
-            mbox[hook_ch].hdr.carr_fcw_used + 32'(hook_steer_delta) == mbox[hook_ch].hdr.carr_fcw_next &&
+            mbox[hook_ch].hdr.carr_fcw_used + 32'(hook_steer_delta) ==
+            mbox[hook_ch].hdr.carr_fcw_next &&
             pend[hook_ch].carr_fcw == mbox[hook_ch].hdr.carr_fcw_next;
       end
     end
 
     sec_aligned = 0;
-    for (int ch = 0; ch < NumChannels; ch++) begin
+    for (int ch = 0; ch < channels; ch++) begin
       if (j_of[ch] == t_of[ch]) sec_aligned++;
     end
     if (record_on != 0) $fclose(result_fd);

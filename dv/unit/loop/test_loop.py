@@ -6,6 +6,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import cph_loopcoef as lc
+import loop_records as rec
 
 NUM_CH = 36
 BUILD = os.environ["LOOP_BUILD_DIR"]
@@ -23,6 +24,7 @@ PLL_BN = 15.0
 FLL_BN = 5.0
 DLL_BN = 1.0
 TOLERANCE = 0.15
+NOISE_DEPTH = 1 << 21  # words of the testbench noise memory
 
 
 def amplitude(cn0):
@@ -30,17 +32,20 @@ def amplitude(cn0):
     return SIGMA * math.sqrt(2.0 * 10 ** (cn0 / 10.0) * 1e-3)
 
 
-def write_noise(seed, epochs, spacing=1.0):
+def write_noise(seed, epochs, spacing=1.0, channels=NUM_CH, groups=1, sigma=SIGMA):
+    """groups is 2 for L5 with its data component, whose six words follow the pilot's."""
+    if epochs * channels * groups * 6 > NOISE_DEPTH:
+        raise ValueError(f"{epochs} epochs of {channels} channels would reuse noise")
     rng = np.random.default_rng(seed)
     half = spacing / 2.0
     near = max(0.0, 1.0 - half)
     far = max(0.0, 1.0 - 2.0 * half)
     cov = np.array([[1.0, near, far], [near, 1.0, near], [far, near, 1.0]])
     chol = np.linalg.cholesky(cov)
-    white = rng.standard_normal((epochs, NUM_CH, 2, 3))
-    epl = white @ chol.T * SIGMA
+    white = rng.standard_normal((epochs, channels, groups, 2, 3))
+    epl = white @ chol.T * sigma
     # order per dump: early I, early Q, prompt I, prompt Q, late I, late Q
-    words = np.rint(epl.transpose(0, 1, 3, 2)).astype(np.int64).reshape(-1)
+    words = np.rint(epl.transpose(0, 1, 2, 4, 3)).astype(np.int64).reshape(-1)
     words = np.clip(words, -32767, 32767) & 0xFFFF
     with open(NOISE_FILE, "w") as handle:
         handle.write("\n".join(f"{w:04x}" for w in words))
@@ -70,6 +75,7 @@ def status_fields(dut, ch):
         "sec_sync": (word >> 19) & 1,
         "fll_on": (word >> 20) & 1,
         "bit_phase": (word >> 21) & 0x1F,
+        "pilot_inv": (word >> 26) & 1,
         "raw": word,
     }
 
@@ -87,12 +93,14 @@ async def reset(dut):
     await RisingEdge(dut.clk)
 
 
-def settings(dut, **kw):
-    defaults = dict(epochs=2000, sig_mode=0, amplitude_milli=0, dopp_offset_mhz=0,
+def settings(dut, data_seed, **kw):
+    """Testbench settings. data_seed starts the generator of the data bits and symbols."""
+    defaults = dict(data_seed=data_seed, epochs=2000, channels=NUM_CH, sig_mode=0, amplitude_milli=0,
+                    dopp_start_mhz=-3000000, dopp_offset_mhz=0, dopp_fine_nhz=0,
                     dopp_rate_mhz=0, code_offset_milli=0, phase_offset_milli=0, data_on=0,
-                    nh_on=0, nh_base=0, bit_base=0, steer_on=0, steer_carr_delta=0,
-                    steer_code_delta=0, hook_kind=0, hook_ch=0, hook_epoch=0, hook_delay=0,
-                    hook_steer_delta=0, record_on=0)
+                    l5_data_on=0, nh_on=0, nh_base=0, bit_base=0, steer_on=0,
+                    steer_carr_delta=0, steer_code_delta=0, hook_kind=0, hook_ch=0, hook_epoch=0,
+                    hook_delay=0, hook_steer_delta=0, record_on=0)
     defaults.update(kw)
     for name, value in defaults.items():
         getattr(dut, name).value = value
@@ -116,6 +124,7 @@ async def loops_on(dut, sig, channels=range(NUM_CH), pll_bn=PLL_BN, fll_bn=FLL_B
         dut.py_cfg.value = value
         await FallingEdge(dut.clk)
     dut.py_cfg_valid.value = 0
+    return ctrl_word, coefs
 
 
 async def run(dut):
@@ -173,7 +182,8 @@ async def jitter_sweep(dut, sig, costas, seed):
     epochs = 2000
     for index, cn0 in enumerate(JITTER_POINTS):
         write_noise(seed + index, epochs)
-        settings(dut, epochs=epochs, sig_mode=sig, amplitude_milli=int(amplitude(cn0) * 1000),
+        settings(dut, seed + index, epochs=epochs, sig_mode=sig,
+                 amplitude_milli=int(amplitude(cn0) * 1000),
                  data_on=1 if sig == lc.SIG_CA else 0, bit_base=index, record_on=1)
         await load_noise(dut)
         await loops_on(dut, sig)
@@ -223,7 +233,7 @@ async def test_pull_in(dut):
     await reset(dut)
     epochs = 1500
     write_noise(300, epochs)
-    settings(dut, epochs=epochs, sig_mode=lc.SIG_CA, amplitude_milli=int(amplitude(45) * 1000),
+    settings(dut, 300, epochs=epochs, sig_mode=lc.SIG_CA, amplitude_milli=int(amplitude(45) * 1000),
              dopp_offset_mhz=60000, data_on=1, record_on=1)
     await load_noise(dut)
     await loops_on(dut, lc.SIG_CA, pll_bn=15.0, fll_bn=10.0)
@@ -248,7 +258,7 @@ async def test_bit_sync(dut):
     await reset(dut)
     epochs = 1500
     write_noise(400, epochs)
-    settings(dut, epochs=epochs, sig_mode=lc.SIG_CA, amplitude_milli=int(amplitude(38) * 1000),
+    settings(dut, 400, epochs=epochs, sig_mode=lc.SIG_CA, amplitude_milli=int(amplitude(38) * 1000),
              data_on=1, bit_base=3)
     await load_noise(dut)
     await loops_on(dut, lc.SIG_CA, sync=True)
@@ -271,7 +281,7 @@ async def test_nh_sync(dut):
     await reset(dut)
     epochs = 1000
     write_noise(500, epochs)
-    settings(dut, epochs=epochs, sig_mode=lc.SIG_L5, amplitude_milli=int(amplitude(38) * 1000),
+    settings(dut, 500, epochs=epochs, sig_mode=lc.SIG_L5, amplitude_milli=int(amplitude(38) * 1000),
              nh_on=1, nh_base=0, record_on=1)
     await load_noise(dut)
     await loops_on(dut, lc.SIG_L5, sync=True)
@@ -295,7 +305,7 @@ async def test_seed_from_next(dut):
     await reset(dut)
     epochs = 200
     write_noise(600, epochs)
-    settings(dut, epochs=epochs, sig_mode=lc.SIG_CA, amplitude_milli=int(amplitude(45) * 1000),
+    settings(dut, 600, epochs=epochs, sig_mode=lc.SIG_CA, amplitude_milli=int(amplitude(45) * 1000),
              steer_on=1, steer_carr_delta=161061, steer_code_delta=105)
     await load_noise(dut)
     await loops_on(dut, lc.SIG_CA)
@@ -311,7 +321,7 @@ async def hook_case(dut, kind, delay):
     await reset(dut)
     epochs = 120
     write_noise(700 + kind, epochs)
-    settings(dut, epochs=epochs, sig_mode=lc.SIG_CA, amplitude_milli=int(amplitude(45) * 1000),
+    settings(dut, 700 + kind, epochs=epochs, sig_mode=lc.SIG_CA, amplitude_milli=int(amplitude(45) * 1000),
              hook_kind=kind, hook_ch=13, hook_epoch=60, hook_delay=delay,
              hook_steer_delta=53687)
     await load_noise(dut)
@@ -348,3 +358,345 @@ async def test_off_steer_on(dut):
     dut._log.info(f"off/steer/on mid-processing: {r}")
     assert r["hook_seen"] and not r["hook_posted"] and r["hook_state_same"]
     assert r["hook_seed_ok"] and r["missing_posts"] == 0 and r["bad_takes"] == 0
+
+
+ROUNDING_EPOCHS = 9000
+# the integrator removes the lag of a half-LSB code rate error with a time constant of about 2^s
+# dumps, and the z-domain model leaves below 1e-6 chip of it in the mean after 4000 dumps
+ROUNDING_SETTLE = 4000
+CODE_BIAS_LIMIT = 1e-5
+# one LSB of freq (2^-8 carrier FCW) as a rate, in cycles per second
+FREQ_LSB = lc.SAMPLE_RATE / 2.0 ** 40
+
+
+async def rounding_point(dut, fraction):
+    doppler = rec.code_fraction_doppler(1000.0, fraction)
+    start_mhz = rec.handover_doppler_mhz(doppler)
+    offset_mhz, fine_nhz = divmod(round((doppler - start_mhz / 1000.0) * 1e9), 1000000)
+    write_noise(0, ROUNDING_EPOCHS, channels=1, sigma=0.0)
+    settings(dut, 0, epochs=ROUNDING_EPOCHS, channels=1, sig_mode=lc.SIG_CA,
+             amplitude_milli=int(amplitude(50) * 1000), dopp_start_mhz=start_mhz,
+             dopp_offset_mhz=offset_mhz, dopp_fine_nhz=fine_nhz, data_on=1, record_on=1)
+    await load_noise(dut)
+    await loops_on(dut, lc.SIG_CA, channels=range(1))
+    await run(dut)
+    harness = check_harness(dut, dut._log)
+    records = rec.read_records(RESULT_FILE, ROUNDING_EPOCHS, 1)[:, 0]
+    carrier_error = records[0, rec.CARRIER_FCW] - rec.carrier_fcw(doppler)
+    code_error = records[0, rec.CODE_FCW] - rec.code_fcw(doppler)
+    settled = records[ROUNDING_SETTLE:]
+
+    code_mean = float(settled[:, rec.DELAY].mean())
+    seconds = np.arange(len(settled)) * 1e-3
+    drift = float(np.polyfit(seconds, settled[:, rec.PHASE], 1)[0])
+    code_drift = float(np.polyfit(seconds, settled[:, rec.DELAY], 1)[0])
+    phase_mean = float(settled[:, rec.PHASE].mean())
+    locked = status_fields(dut, 0)["phase_lock"]
+    log = dut._log
+    log.info(f"Doppler {doppler:.6f} Hz: code FCW {rec.code_fcw(doppler):.6f}, carrier FCW "
+             f"{rec.carrier_fcw(doppler):.4f}, carrier FCW / 64 {rec.carrier_fcw(doppler) / 64:.4f}, "
+             f"handover {records[0, rec.CARRIER_FCW]:.0f} / {records[0, rec.CODE_FCW]:.0f} "
+             f"({carrier_error:+.4f} / {code_error:+.4f} LSB)")
+    log.info(f"  dumps {ROUNDING_SETTLE} to {ROUNDING_EPOCHS}: mean code error {code_mean:+.3e} chip "
+             f"(slope {code_drift:+.2e} chip/s), mean carrier phase error {phase_mean:+.3e} cycle, "
+             f"drift {drift:+.3e} cycle/s, phase lock {locked}")
+    problems = []
+    if abs(carrier_error) > 0.5 + 1e-6 or abs(code_error) > 0.5 + 1e-6:
+        problems.append(f"code FCW fraction {fraction}: handover FCWs not rounded from the Doppler")
+    if not harness or not locked:
+        problems.append(f"code FCW fraction {fraction}: harness {harness}, phase lock {locked}")
+    if abs(code_mean) >= CODE_BIAS_LIMIT:
+        problems.append(f"code FCW fraction {fraction}: mean code error {code_mean:.3e} chip")
+    if abs(drift) >= FREQ_LSB:
+        problems.append(f"code FCW fraction {fraction}: carrier phase drifts {drift:.3e} cycle/s")
+    return problems
+
+
+# Known failure: the DLL integrator's increment is rounded without error feedback, so a rate
+# error of half an LSB is never integrated (see the README's known issues).
+@cocotb.test(expect_fail=True)
+async def test_rounding_bias(dut):
+    """Noise-free C/A with the code FCW between two values: no code lag, no phase drift."""
+    # Half an LSB above an integer is where the handover code FCW is wrong by the most. At 1/32
+    # of an LSB a code_fcw rounding without error feedback would stay on one value.
+    await reset(dut)
+    problems = []
+    for fraction in (1.0 / 32.0, 0.5):
+        problems += await rounding_point(dut, fraction)
+    dut._log.info(f"limits: mean code error below {CODE_BIAS_LIMIT:.0e} chip, carrier phase drift "
+                  f"below {FREQ_LSB:.2e} cycle/s (one LSB of freq)")
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems
+
+
+COHERENT_CN0 = 40
+LONG_DUMPS = 200
+FIRST_DUMPS = 20
+# NH20 sync comes about 20 dumps after the seed, while the frequency integrator still holds the
+# start-up noise of the 1 ms loop, and the long loop takes about a second to work that off
+L5_SETTLE = 100
+WIDE_SETTLE = 100
+# the early-late power discriminator is linear out to half the spacing
+CODE_LOCK = 0.5
+
+
+async def coherent_case(dut, sig, coh_ms, channels, epochs, seed, settle=0):
+    """Sync at 1 ms, then the long length, at the bandwidth limits for that length. The long
+    jitter is taken over the full-length dumps after the first `settle`."""
+    period = coh_ms * 1e-3
+    pll_bn, fll_bn, dll_bn = 0.2 / period, 0.1 / period, 0.05 / period
+    costas = sig == lc.SIG_CA
+    bit_base = 5
+    nh_base = 7
+    coh_code = lc.COH_CODES[coh_ms]
+    log = dut._log
+
+    await reset(dut)
+    write_noise(seed, epochs, channels=channels, groups=1 if costas else 2)
+    settings(dut, seed, epochs=epochs, channels=channels, sig_mode=sig,
+             amplitude_milli=int(amplitude(COHERENT_CN0) * 1000), data_on=int(costas),
+             l5_data_on=int(not costas), nh_on=int(not costas), bit_base=bit_base,
+             nh_base=nh_base, record_on=1)
+    await load_noise(dut)
+    words = await loops_on(dut, sig, channels=range(channels), pll_bn=pll_bn, fll_bn=fll_bn,
+                           dll_bn=dll_bn, coh_ms=coh_ms, sync=True, block_shift=5)
+    await run(dut)
+    ok = check_harness(dut, log)
+    records = rec.read_records(RESULT_FILE, epochs, channels)
+
+    problems = []
+    long_phase, long_code, wide_phase, wide_code, first = [], [], [], [], []
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        changed = np.flatnonzero(rows[:, rec.APPLIED_COH] == coh_code)
+        if not changed.size:
+            problems.append(f"ch {ch}: length never changed, status {status['raw']:#x}")
+            continue
+        change = changed[0]
+        dumps = np.flatnonzero(rows[:, rec.DUMP] == 1)
+        before = dumps[dumps <= change]
+        after = dumps[dumps > change]
+        epochs_after = after + 1
+
+        # dump epochs and lengths
+        if costas:
+            aligned = (epochs_after - (ch + bit_base) % 20) % coh_ms == 0
+        else:
+            aligned = rows[after, rec.TRUE_INDEX] % coh_ms == 0
+        if len(before) != change + 1 or np.any(rows[before, rec.LENGTH] != 1):
+            problems.append(f"ch {ch}: 1 ms dumps missing before the change at epoch {change + 1}")
+        if not after.size or after[0] - change > coh_ms:
+            problems.append(f"ch {ch}: first long dump late after the change at epoch {change + 1}")
+        if not np.all(aligned) or np.any(np.diff(epochs_after) != coh_ms):
+            problems.append(f"ch {ch}: dumps after epoch {change + 1} at {epochs_after[:6]}...")
+        if np.any(rows[after, rec.LENGTH] != coh_ms):
+            problems.append(f"ch {ch}: dump lengths {sorted(set(rows[after, rec.LENGTH]))}")
+        if len(after) - 1 < LONG_DUMPS:
+            problems.append(f"ch {ch}: only {len(after) - 1} full-length dumps")
+        posted = int(dut.coh_posted[ch].value)
+        in_effect = int(dut.coh_now[ch].value)
+        if posted != coh_code or in_effect != coh_code:
+            problems.append(f"ch {ch}: posted length code {posted}, in effect {in_effect}, "
+                            f"configured {coh_code}")
+
+        # lock over the full-length dumps
+        phase = rec.interval_means(rows[:, rec.PHASE], epochs_after)
+        delay = rec.interval_means(rows[:, rec.DELAY], epochs_after)
+        slipped = rec.slips(phase)
+        if slipped or not status["phase_lock"] or not status["code_lock"]:
+            problems.append(f"ch {ch}: {slipped} slips, phase lock {status['phase_lock']}, "
+                            f"code lock {status['code_lock']}")
+        worst = int(np.argmax(np.abs(delay)))
+        if abs(delay[worst]) >= CODE_LOCK:
+            problems.append(f"ch {ch}: code error {delay[worst]:+.3f} chip at long dump {worst}")
+        settled = phase[settle:]
+        long_phase.append(settled - settled.mean())
+        long_code.append(delay[settle:])
+        first.append((np.max(np.abs(phase[:FIRST_DUMPS] - settled.mean())),
+                      np.max(np.abs(delay[:FIRST_DUMPS]))))
+
+        # synchronization
+        if costas:
+            truth = (ch + bit_base) % 20
+            if not status["bit_sync"] or status["bit_phase"] != truth:
+                problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase "
+                                f"{status['bit_phase']}, true {truth}")
+            wide = slice(WIDE_SETTLE, change + 1)
+            if change + 1 - WIDE_SETTLE < 200:
+                problems.append(f"ch {ch}: only {change + 1 - WIDE_SETTLE} settled 1 ms dumps")
+            wide_phase.append(rows[wide, rec.PHASE] - rows[wide, rec.PHASE].mean())
+            wide_code.append(rows[wide, rec.DELAY])
+        elif not status["sec_sync"]:
+            problems.append(f"ch {ch}: no NH20 sync")
+    if not costas and int(dut.sec_aligned.value) != channels:
+        problems.append(f"NH20 wipe-off aligned on {int(dut.sec_aligned.value)}/{channels}")
+
+    name = f"{'C/A' if costas else 'L5'} {coh_ms} ms"
+    log.info(f"{name}: {channels} channels, {COHERENT_CN0} dB-Hz, PLL {pll_bn:g} Hz, "
+             f"FLL {fll_bn:g} Hz, DLL {dll_bn:g} Hz, {epochs} epochs")
+    cn0 = [status_fields(dut, ch)["cn0"] for ch in range(channels)]
+    if long_phase:
+        gains = lc.word_gains(*words, coh_ms)
+        response = lc.loop_response(lc.pll_filter(*gains["pll"]), 4000)
+        sizes = [len(p) for p in long_phase]
+        kept = sum(n * rec.mean_removed_fraction(response, n) for n in sizes) / sum(sizes)
+        pll = np.sqrt(np.mean(np.concatenate(long_phase) ** 2)) * 360.0
+        dll = np.sqrt(np.mean(np.concatenate(long_code) ** 2))
+        pll_th = theory_pll(COHERENT_CN0, costas, pll_bn, period) * math.sqrt(kept)
+        dll_th = theory_dll(COHERENT_CN0, dll_bn, 1.0, period)
+
+        # relative spread of an RMS taken over D seconds of a loop of noise bandwidth Bn
+        seconds = sum(sizes) * period
+        spread = [0.5 / math.sqrt(2.0 * bn * seconds) for bn in (pll_bn, dll_bn)]
+        phase_step, delay_step = np.max(first, axis=0)
+        log.info(f"{name} long length, first {FIRST_DUMPS} dumps: phase within {phase_step:.3f} "
+                 f"cycle of the mean, code error within {delay_step:.3f} chip")
+        log.info(f"{name} long length, {sum(sizes)} dumps after the first {settle} of each "
+                 f"channel: PLL {pll:.3f} deg (theory {pll_th:.3f}, {pll / pll_th - 1:+.1%}, "
+                 f"spread {spread[0]:.1%}), DLL {dll:.5f} chip (theory {dll_th:.5f}, "
+                 f"{dll / dll_th - 1:+.1%}, spread {spread[1]:.1%}), C/N0 estimate "
+                 f"{np.mean(cn0):.2f} dB-Hz")
+        if abs(pll / pll_th - 1) > TOLERANCE or abs(dll / dll_th - 1) > TOLERANCE:
+            problems.append(f"{coh_ms} ms jitter is not that of the programmed loop")
+    if wide_phase:
+        # The 1 ms loop before the change runs the programmed words with the products scaled.
+        # Its phase error is taken about each channel's mean over a few hundred dumps, which
+        # also removes the slow part of the error of a loop of a few hertz.
+        presync = lc.presync_gains(*words)
+        pll_bn_1ms, _, dll_bn_1ms = lc.realized(*words, gains=presync)
+        response = lc.loop_response(lc.pll_filter(*presync["pll"]), 4000)
+        sizes = [len(p) for p in wide_phase]
+        kept = sum(n * rec.mean_removed_fraction(response, n) for n in sizes) / sum(sizes)
+        pll = np.sqrt(np.mean(np.concatenate(wide_phase) ** 2)) * 360.0
+        dll = np.sqrt(np.mean(np.concatenate(wide_code) ** 2))
+        pll_th = theory_pll(COHERENT_CN0, True, pll_bn_1ms, 1e-3) * math.sqrt(kept)
+        dll_th = theory_dll(COHERENT_CN0, dll_bn_1ms, 1.0, 1e-3)
+        seconds = sum(sizes) * 1e-3
+        spread = [0.5 / math.sqrt(2.0 * bn * seconds) for bn in (pll_bn_1ms, dll_bn_1ms)]
+        log.info(f"{name} at 1 ms before the change, {sum(sizes)} dumps: PLL {pll:.3f} deg "
+                 f"(theory at the realized {pll_bn_1ms:.2f} Hz about the mean of each channel "
+                 f"{pll_th:.3f}, {pll / pll_th - 1:+.1%}, spread {spread[0]:.1%}), DLL {dll:.5f} "
+                 f"chip (theory at the realized {dll_bn_1ms:.2f} Hz {dll_th:.5f}, "
+                 f"{dll / dll_th - 1:+.1%}, spread {spread[1]:.1%})")
+        if abs(pll / pll_th - 1) > TOLERANCE or abs(dll / dll_th - 1) > TOLERANCE:
+            problems.append("1 ms jitter before the change is not that of the scaled loop")
+    else:
+        log.info(f"{name}: NH20 sync ends the 1 ms dumps within about 25 epochs, too few to "
+                 f"measure the jitter of the 1 ms loop")
+    for problem in problems:
+        log.error(problem)
+    assert ok and not problems
+
+
+@cocotb.test()
+async def test_coherent_ca_20ms(dut):
+    """C/A bit sync, then 20 ms dumps on the bit edges."""
+    await coherent_case(dut, lc.SIG_CA, 20, channels=NUM_CH, epochs=5300, seed=800)
+
+
+@cocotb.test()
+async def test_coherent_ca_5ms(dut):
+    """C/A bit sync, then 5 ms dumps aligned to the bit edges."""
+    await coherent_case(dut, lc.SIG_CA, 5, channels=NUM_CH, epochs=2300, seed=810)
+
+
+@cocotb.test()
+async def test_coherent_l5_10ms(dut):
+    """L5 NH20 sync, then 10 ms dumps on the NH10 periods."""
+    await coherent_case(dut, lc.SIG_L5, 10, channels=8, epochs=2150, seed=820, settle=L5_SETTLE)
+
+
+@cocotb.test()
+async def test_coherent_l5_20ms(dut):
+    """L5 NH20 sync, then 20 ms dumps on the NH20 periods."""
+    await coherent_case(dut, lc.SIG_L5, 20, channels=8, epochs=4150, seed=830, settle=L5_SETTLE)
+
+
+@cocotb.test()
+async def test_pilot_polarity(dut):
+    """L5 NH20 sync from both carrier polarities; pilot_inv follows the held phase."""
+    channels = 8
+    epochs = 300
+    rows = []
+    wrong = []
+    ok = True
+    await reset(dut)
+    for index, offset in enumerate((0, 500)):
+        write_noise(900 + index, epochs, channels=channels, groups=2)
+        settings(dut, 900 + index, epochs=epochs, channels=channels, sig_mode=lc.SIG_L5,
+                 amplitude_milli=int(amplitude(40) * 1000), phase_offset_milli=offset,
+                 l5_data_on=1, nh_on=1, nh_base=3 + 5 * index, record_on=1)
+        await load_noise(dut)
+        await loops_on(dut, lc.SIG_L5, channels=range(channels), sync=True)
+        await run(dut)
+        ok &= check_harness(dut, dut._log)
+        records = rec.read_records(RESULT_FILE, epochs, channels)
+        aligned = int(dut.sec_aligned.value)
+        for ch in range(channels):
+            s = status_fields(dut, ch)
+            phase = records[-100:, ch, rec.PHASE]
+            held = float(phase.mean() % 1.0)
+            expected = int(abs(held - 0.5) < 0.25)
+            slipped = rec.slips(records[100:, ch, rec.PHASE])
+            rows.append((offset, ch, held, expected, s["sec_sync"], s["pilot_inv"], slipped))
+            if not s["sec_sync"] or s["pilot_inv"] != expected or slipped:
+                wrong.append(rows[-1])
+        if aligned != channels:
+            wrong.append((offset, "aligned", aligned))
+    dut._log.info("offset | ch | held phase | expected inv | sec_sync | pilot_inv | slips")
+    for r in rows:
+        dut._log.info(f" {r[0] / 1000:5.3f} | {r[1]:2d} | {r[2]:10.4f} | {r[3]:12d} | {r[4]:8d} | "
+                      f"{r[5]:9d} | {r[6]:5d}")
+    dut._log.info(f"pilot polarity: {len(rows) - len(wrong)}/{len(rows)} correct, wrong: {wrong}")
+    assert ok and not wrong
+
+
+# PLL gain range that the z-domain design must tolerate at Bn T 0.2, and its upper margin at 0.3
+PLL_MARGINS = (0.38, 2.4)
+PLL_UPPER_AT_03 = 1.97
+
+
+@cocotb.test()
+async def test_stability_limits(dut):
+    """Gain margins of the z-domain loops at the bandwidth limits, every coherent length."""
+    problems = []
+    dut._log.info("length | loop     | PLL down  up     | FLL down  up     | DLL down  up     | DLL s")
+    for coh_ms in lc.COH_CODES:
+        period = coh_ms * 1e-3
+        ctrl, coefs = lc.loops(0.2 / period, 0.1 / period, 0.05 / period, coh_ms, sync=True)
+        gains = lc.word_gains(ctrl, coefs, coh_ms)
+        presync = lc.presync_gains(ctrl, coefs)
+
+        # the margins are only meaningful on the loop that the mapping solved
+        for loop, limit in (("pll", 0.2), ("fll", 0.1), ("dll", 0.05)):
+            bandwidth = lc.closed_loop_bandwidth(loop, gains) * period
+            if abs(bandwidth / limit - 1) > 0.005:
+                problems.append(f"{coh_ms} ms: {loop.upper()} G(z) gives Bn T {bandwidth:.4f}, "
+                                f"programmed {limit}")
+
+        # as programmed, and the scaled 1 ms loop that runs until the long length is posted
+        for kind, values in (("long", gains), ("1 ms", presync)):
+            if kind == "1 ms" and coh_ms == 1:
+                continue
+            margins = {loop: lc.gain_margins(loop, values) for loop in ("pll", "fll", "dll")}
+            if None in margins.values():
+                problems.append(f"{coh_ms} ms, {kind} loop: unstable at nominal gain {margins}")
+                continue
+            dut._log.info(f" {coh_ms:3d} ms | {kind:8s} | " + " | ".join(
+                f"{margins[loop][0]:.4f} {margins[loop][1]:7.4f}" for loop in ("pll", "fll", "dll"))
+                + f" | {gains['dll_shift']}")
+            # the FLL and DLL have no stated margin, so only their stability is checked
+            down, up = margins["pll"]
+            if kind == "long" and (down > PLL_MARGINS[0] or up < PLL_MARGINS[1]):
+                problems.append(f"{coh_ms} ms: PLL at Bn T 0.2 is stable for gains {down:.4f} to "
+                                f"{up:.4f} of nominal, not {PLL_MARGINS[0]} to {PLL_MARGINS[1]}")
+    ctrl, coefs = lc.loops(15.0, 5.0, 2.5, 20)
+    down, up = lc.gain_margins("pll", lc.word_gains(ctrl, coefs, 20))
+    dut._log.info(f"PLL at Bn T 0.3 (15 Hz, 20 ms): stable for gains {down:.4f} to {up:.4f}")
+    if round(up, 2) != PLL_UPPER_AT_03:
+        problems.append(f"PLL at Bn T 0.3 is stable up to {up:.4f} of nominal, not {PLL_UPPER_AT_03}")
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems
