@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. Each fault below was shown with a concrete case and the plan was changed. A second reading of
-the plan and the requirements found the cases R1 to R5. The last column names the test or run that
+the plan and the requirements found the cases R1 to R5, and a review of the tracking loops at code
+level, with their coherent lengths, found R6 to R9. The last column names the test or run that
 covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>``,
 ``dv/top`` (``top``) or ``dv/track`` (``track``).
 
@@ -111,3 +112,23 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - high
      - An applied slew is added to the outstanding count, so a slew of zero leaves it unchanged.
      - ``corr::test_slew_adds_to_outstanding``
+   * - R6
+     - C/A with bit sync and a 20 ms coherent length. The coefficients for 20 ms were used unscaled on the 1 ms dumps before sync, which is 1/20 of the design gain and below the 0.38 at which the third-order loop loses stability, so lock was lost before sync. Scaling every product by L instead ran a 200 Hz loop that handed a noisy frequency to the first 20 ms interval and slipped at 40 dB-Hz, and the smoothed amplitude and powers kept 1 ms values at the change.
+     - high
+     - Before the long length the products are scaled to the same analog loop (1/L^2, 1/L, 1), the switch comes with the post that carries the long length with ``acc`` times L, and A, B, P and N are rescaled at the first long dump. Firmware limits are stated per length.
+     - ``loop::test_coherent_ca_20ms``, ``loop::test_coherent_ca_5ms``, ``loop::test_coherent_l5_10ms``, ``loop::test_coherent_l5_20ms``, ``loop::test_stability_limits``, ``track::test_long_coherent_ca``
+   * - R7
+     - C/A handed to the loops at a Doppler whose code FCW falls half an LSB between two values. The first-order DLL kept the rate error of the integer seed and of the rounded posts as a steady code lag of 1.2e-3 chip, a bias in every measurement.
+     - high
+     - Error-feedback rounding of the carrier FCW, the aiding term and the code FCW, a DLL error with 15 rounded fractional bits and an optional DLL integrator that removes any remaining rate error.
+     - ``loop::test_rounding_bias``
+   * - R8
+     - L5 pilot locked after NH20 sync with the inverted code. Firmware could not see the polarity, so the accumulated carrier phase could be half a cycle off with nothing to correct it.
+     - medium
+     - ``LOOP_STATUS`` bit 26 reports the polarity found at sync.
+     - ``loop::test_pilot_polarity``
+   * - R9
+     - PLL at 15 Hz with a 20 ms coherent length (Bn T = 0.3). The loop tolerates only up to 1.97 times its gain, too little for the amplitude estimate at low C/N0.
+     - medium
+     - The specification limits Bn T to 0.2 for the PLL, 0.1 for the FLL and 0.05 for the DLL.
+     - ``loop::test_stability_limits``

@@ -16,8 +16,52 @@ and branch coverage. A cover point that is never hit is a gap in the tests. It i
 never by removing the cover point.
 
 Tests are named ``folder::test``, where the folder is ``dv/unit/<folder>``, ``top`` for ``dv/top``
-or ``track`` for ``dv/track``. ``corr::holdoff`` is the random-stimulus run of the update hold-off properties that the
-correlator folder builds from ``formal/corr``.
+or ``track`` for ``dv/track``. ``corr::holdoff``, ``code::continuity`` and ``host::ring`` are the
+random-stimulus runs of the properties of ``formal/corr``, ``formal/code`` and ``formal/ring``, built
+by the correlator, code and host folders.
+
+Proofs
+------
+
+``make formal`` runs three SymbiYosys jobs. Each has a bounded or unbounded proof, a cover task, and
+its properties also run as concurrent assertions in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - job
+     - properties
+     - result
+   * - ``formal/code``
+     - Chip continuity of a watched slot of the universal generator against a reference generator,
+       across slot switching, slews and short cycles. Two helper invariants tie the slot registers to
+       the reference.
+     - bounded at depth 20 with short codes, and unbounded by k-induction at depth 4 (smtbmc with
+       yices) for every code length up to 2^20 - 1 chips, with the secondary codes at zero
+   * - ``formal/corr``
+     - Update hold-off of the correlator engine: a post is applied only at a dump epoch of its own
+       slot and generation, and a post that arrives during the apply survives. Five helper
+       invariants keep the frame sequencer, slot flags, pending posts and epoch flags in step with
+       the reference.
+     - bounded at depth 40, and unbounded by k-induction at depth 12 (smtbmc with yices), with a
+       coherent length of one epoch and a stand-in code generator
+   * - ``formal/ring``
+     - The record arbiter and ring writer with one engine: every accepted record is written exactly
+       once, in order, at the next ring slot (``RecordSlot``, ``RecordData``, ``BurstHasRecord``,
+       ``WriteHasRecord``); ``RING_WR`` passes a record only after the OKAY of its own burst
+       (``WrAfterOkay``, ``WrMovesOnOkay``); a TIC set becomes visible whole or not at all, also
+       after an SLVERR inside it (``SetWhole``). While the memory keeps up (ready channels, each
+       response within 8 cycles, ``RING_RD`` written at most every third cycle), an offered record is
+       accepted or dropped after at most 29 cycles of waiting and its burst address is on the bus
+       within 4 cycles of acceptance (``DecideBound``, ``IssueBound``).
+     - unbounded by k-induction (smtbmc with bitwuzla) at depth 4 at ring sizes 8 and 4 with
+       fourteen helper invariants, and the bounds at depth 31 with those invariants assumed. The
+       cover task reaches a three-record TIC set made visible and an SLVERR inside a set.
+
+The record harness varies only the tag, type, channel, flags, sequence and beat-index fields of a
+record, and resets only at the start. Its firmware model clears ``RING_RD`` before it enables the
+ring.
 
 Scenarios
 ---------
@@ -122,6 +166,24 @@ Scenarios
    * - The second peak lies across the circular wrap of the code bins from the peak
      - ``acq::test_tracker``
      - ``SecondAcrossWrap`` (``cph_acq_tracker``)
+   * - A channel with bit sync changes to a 20 ms coherent length, dumps on the bit edges and keeps lock
+     - ``loop::test_coherent_ca_20ms``, ``loop::test_coherent_ca_5ms``, ``track::test_long_coherent_ca``
+     -
+   * - An L5 channel with NH20 sync changes to 10 ms and 20 ms
+     - ``loop::test_coherent_l5_10ms``, ``loop::test_coherent_l5_20ms``
+     -
+   * - NH20 sync from both carrier polarities reports ``pilot_inv``
+     - ``loop::test_pilot_polarity``
+     -
+   * - The loops hold no code bias at a code FCW between two values (known failure)
+     - ``loop::test_rounding_bias``
+     -
+   * - Loop gain margins at the stated bandwidth limits
+     - ``loop::test_stability_limits``
+     -
+   * - The RTL search agrees bit-exact with the model on the eight smallest-margin seeds
+     - ``acq::test_detection_rate``
+     -
 
 Notes on the cover points
 -------------------------
