@@ -94,9 +94,10 @@ if { $stage == "synth" } {
     if { [llength $paths] == 0 } {
       fail "no timed path at corner $corner"
     }
+    # read the slack before report_checks, which invalidates the path objects
+    set slack [sta::format_time [[lindex $paths 0] slack] 1]
     report_checks -path_delay max -from $starts -to $ends -corner $corner
-    puts "synth $top $corner: worst setup slack\
-      [sta::format_time [[lindex $paths 0] slack] 1] ps"
+    puts "synth $top $corner: worst setup slack $slack ps"
   }
 
   # A wide enable net on a small gate shows a delay that placement repairs, so the figure
@@ -105,9 +106,12 @@ if { $stage == "synth" } {
   foreach corner $::env(CORNERS) {
     set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $corner \
       -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      fail "no timed path at corner $corner after repair_design"
+    }
+    set slack [sta::format_time [[lindex $paths 0] slack] 1]
     report_checks -path_delay max -from $starts -to $ends -corner $corner
-    puts "synth $top $corner after repair_design: worst setup slack\
-      [sta::format_time [[lindex $paths 0] slack] 1] ps"
+    puts "synth $top $corner after repair_design: worst setup slack $slack ps"
   }
   exit 0
 }
