@@ -29,7 +29,7 @@ SBY_FILES ?= $(wildcard $(ROOT)/formal/*/*.sby)
 
 need_flist = test -f $(FLIST_$(1)) || { echo "$(2) $(1): file list $(FLIST_$(1)) is missing"; exit 1; }
 
-.PHONY: all lint elab test formal mutants synth pnr clean
+.PHONY: all lint elab test formal mutants synth synth-reduced pnr gate clean
 
 all: lint elab test
 
@@ -245,6 +245,16 @@ pnr:
 
 pnr-%:
 	$(call orfs_run,pnr-$*,$(PNR_CONFIG),finish,CPH_PNR_UNIT=$*)
+
+# the whole block at reduced size, synthesized only, for the gate-level run
+synth-reduced:
+	$(call orfs_run,synth-reduced,$(PNR_CONFIG),synth,CPH_PNR_UNIT=cph_top)
+
+# gate-level checks of the reduced build, outside CI
+
+gate: $(if $(NETLIST),,synth-reduced)
+	+@$(MAKE) --no-print-directory -C $(ROOT)/dv/gate FLOW_HOME=$(FLOW_HOME) BUILD_DIR=$(ROOT)/build/gate \
+	  $(if $(NETLIST),NETLIST=$(abspath $(NETLIST)))
 
 clean:
 	rm -rf $(BUILD_DIR)
