@@ -51,10 +51,12 @@ The ports, registers, records and timing rules are specified in [doc/interface.r
 | `make lint` | Verilator `-Wall` and slang on the default and the L1-only build, waivers in `rtl/lint` |
 | `make elab` | Yosys (slang front end) elaboration of both builds, failing on a latch, a combinational loop or an undriven or multiply driven net |
 | `make test` | unit tests (`dv/unit/*`), top-level tests (`dv/top`, default and L1-only builds) and closed-loop tracking tests (`dv/track`), cocotb on Verilator with assertions on |
-| `make formal` | SymbiYosys proofs of chip continuity (`formal/code`, bounded at depth 20) and update hold-off (`formal/corr`, bounded at depth 40) |
+| `make formal` | SymbiYosys proofs of chip continuity (`formal/code`), update hold-off (`formal/corr`) and the record path (`formal/ring`) |
 | `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
 | `make coverage` | line, branch and cover-point coverage of every test folder |
-| `make synth` | full-size synthesis and timing on ASAP7 at 360 MHz (not in CI) |
+| `make synth` | full-size synthesis and timing on ASAP7 at 360 MHz, with cells and area per unit (not in CI) |
+| `make pnr` | layout of `cph_code`, `cph_fe` and `cph_acq` (eight correlators), one unit at a time, through the OpenROAD flow (not in CI) |
+| `make gate` | the flow's netlist of the whole block at one engine and 32 correlators (`make synth-reduced`) in Icarus: a C/A channel to dump records, and the control outputs known after reset from X (not in CI) |
 
 The test command, which `.ci/run` calls after installing the Python packages, is
 `make -k -j$(nproc) lint elab test formal` followed by `make coverage` and `make mutants`.
@@ -62,43 +64,81 @@ The RTL file lists are `rtl/cph.f` (default build) and `rtl/cph_l1.f` (L2C and L
 header is `sw/cph_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
 the acquisition engine, the test plan and the design review.
 
+## Release
+
+This is release 1.0. It has every feature of the specification. The sign-off runs outside CI
+(`make synth`, `make pnr`, `make gate`) were run on it, and what they did not cover or did not pass
+is listed under known issues, including a gate-level test that failed and was not explained.
+
 ## Measured results
 
 | item | requirement | measured | measured by |
 |---|---|---|---|
 | TIC record set in memory | 37 records within 500 cycles of the TIC strobe | 318 cycles | `make test`, `dv/top` test_tic_all_channels |
-| PLL phase jitter, 35 to 50 dB-Hz (PLL 15 Hz, 1 ms) | within 15% of theory | within 8.5% for C/A and L5, no cycle slip | `make test`, `dv/unit/loop` test_jitter_ca, test_jitter_l5 |
-| DLL code jitter, 35 to 50 dB-Hz (DLL 1 Hz, 1 chip) | within 15% of theory | within 8.5% for C/A and L5 | same tests |
-| 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,492 cycles | `make test`, `dv/unit/loop` test_jitter_ca |
+| PLL phase jitter, 35 to 50 dB-Hz (PLL 15 Hz, 1 ms) | within 15% of theory | within 6.8% for C/A and L5, no cycle slip | `make test`, `dv/unit/loop` test_jitter_ca, test_jitter_l5 |
+| DLL code jitter, 35 to 50 dB-Hz (DLL 1 Hz, 1 chip) | within 15% of theory | within 14.9% (C/A at 44 dB-Hz), all other points within 9.1% | same tests |
+| 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,600 cycles | `make test`, `dv/unit/loop` test_jitter_ca |
+| coherent lengths of 5 and 20 ms (C/A) and 10 and 20 ms (L5) at 40 dB-Hz | lock held without a slip over 200 long dumps | no slip, jitter within 8.7% of theory at the programmed bandwidth; 20 ms C/A also closed-loop at the top level | `make test`, `dv/unit/loop` test_coherent_*, `dv/track` test_long_coherent_ca |
 | search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
-| detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model, the RTL bit-exact with it on two of them and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
-| synthesis, default build | 360 MHz at the slow corner | 784,390 cells, 122,169 µm², worst setup slack +599 ps at the slow corner and +1,301 ps at the fast corner, before placement | `make synth` |
-| coverage | 90% of lines and branches | 98.8% of lines, 97.1% of branches, 31 of 31 cover points hit | `make coverage` |
+| detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
+| proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
+| synthesis, default build | 360 MHz at the slow corner | 818,578 cells, 126,467 µm², worst setup slack +398.6 ps at the slow corner (+927.2 ps after `repair_design`) and +1,457.1 ps at the fast corner, before placement | `make synth` |
+| layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,437 cells, 0 unrouted nets, 0 DRC violations, setup slack +938.6 ps (WC) and +1,462.0 ps (BC), hold slack +15.1 ps (WC) and +17.5 ps (BC) | `make pnr` |
+| layout, `cph_fe` | same | 44,865 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,059.2 ps (WC) and +1,497.7 ps (BC), hold slack +50.3 ps (WC) and +16.1 ps (BC) | `make pnr` |
+| layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (673 s in Icarus); the C/A dump test failed on its first run and was not resolved for this release | `make gate` |
+| coverage | 90% of lines and branches | 98.9% of lines, 97.2% of branches, 31 of 31 cover points hit | `make coverage` |
 | planted faults | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy, 1 waived | `make mutants` |
 
-The jitter figures per point, against the thermal-noise expressions cited in `doc/loops.rst`:
+The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
+(which also gives the figures for the long coherent lengths):
 
 | C/N0 (dB-Hz) | C/A PLL (deg) | C/A DLL (chip) | L5 PLL (deg) | L5 DLL (chip) |
 |---|---|---|---|---|
-| 35 | 4.095 / 4.247 | 0.01641 / 0.01607 | 3.888 / 3.946 | 0.01586 / 0.01607 |
-| 38 | 2.737 / 2.902 | 0.01108 / 0.01022 | 2.725 / 2.794 | 0.01010 / 0.01022 |
-| 41 | 2.021 / 2.017 | 0.00715 / 0.00678 | 2.031 / 1.978 | 0.00637 / 0.00678 |
-| 44 | 1.357 / 1.414 | 0.00496 / 0.00464 | 1.415 / 1.400 | 0.00454 / 0.00464 |
-| 47 | 0.990 / 0.996 | 0.00347 / 0.00322 | 1.006 / 0.991 | 0.00314 / 0.00322 |
-| 50 | 0.706 / 0.703 | 0.00222 / 0.00226 | 0.708 / 0.702 | 0.00237 / 0.00226 |
+| 35 | 4.123 / 4.247 | 0.01488 / 0.01607 | 3.885 / 3.946 | 0.01460 / 0.01607 |
+| 38 | 2.705 / 2.902 | 0.00975 / 0.01022 | 2.724 / 2.794 | 0.00962 / 0.01022 |
+| 41 | 2.042 / 2.017 | 0.00632 / 0.00678 | 2.031 / 1.978 | 0.00623 / 0.00678 |
+| 44 | 1.354 / 1.414 | 0.00533 / 0.00464 | 1.415 / 1.400 | 0.00449 / 0.00464 |
+| 47 | 0.973 / 0.996 | 0.00303 / 0.00322 | 1.006 / 0.991 | 0.00309 / 0.00322 |
+| 50 | 0.693 / 0.703 | 0.00233 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
 
-Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel.
+Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
+with the DLL integrator at its default shift of 10.
+
+Cells and area per unit of the full-size default build (`make synth`, the units kept as hierarchy,
+`cph_code` counted apart from the rest of `cph_corr`):
+
+| unit | cells | area (µm²) |
+|---|---|---|
+| `cph_corr` (four engines, without their code generators) | 394,623 | 58,102 |
+| `cph_acq` (256 correlators) | 202,224 | 34,816 |
+| `cph_loop` | 77,368 | 13,193 |
+| `cph_meas` | 52,269 | 7,260 |
+| `cph_fe` | 37,853 | 5,388 |
+| `cph_code` (four generators) | 31,136 | 4,486 |
+| `cph_host` | 23,032 | 3,216 |
+| top-level glue | 73 | 6 |
+| total | 818,578 | 126,467 |
+
+The layout takes units one at a time because the whole block does not fit one layout run: even at
+one engine and 32 correlators it is 248,881 cells (`make synth-reduced`). `make pnr` lays out `cph_code`, `cph_fe` and
+`cph_acq` from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), with input and output
+delays of 30% of the period (maximum) and 2% (minimum) on every port.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Layout (`make pnr`) and the gate-level run of the routed netlist from X in Icarus have not been run | they are release checks outside CI and need hours of flow time; `syn/config_pnr.mk` takes one engine and 32 acquisition correlators |
-| The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` (the two agree in this build) |
-| The DLL keeps the rounding error of the posted code FCW as a steady code lag of up to about 1.2e-3 chip | error-feedback rounding of the code FCW is not built |
-| Loop coherent lengths above 1 ms are implemented but not exercised by the loop testbench | the jitter targets are specified at 1 ms |
-| The pilot polarity found at NH20 sync is not reported in `LOOP_STATUS` | the register has no field for it yet, so firmware cannot see the half-cycle ambiguity of the L5 pilot |
-| The 95% detection figure is computed on the bit-exact acquisition model | one RTL search costs 5.4 M cycles, so the RTL is checked bit-exact against the model on two seeds and on the full 21 × 4,000 search |
-| The proofs are bounded | chip continuity to depth 20 and update hold-off to depth 40 (`make formal`) |
+| `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | an engine of `cph_corr` is about 98,600 cells, `cph_loop` 72,800 and `cph_meas` 52,700, past what routes in a session (about 30,000 cells an hour and 18 GB for 60,000 cells); `cph_host` (22,700 cells) has 5,337 port bits, more pins than the perimeter of its core takes at the flow's pitch |
+| `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) failed on the flow's netlist | it was run on the netlist of one engine and 32 correlators; whether the netlist or the gate-level harness is at fault was not found before this release, so the release has no gate-level functional check |
+| `cph_code` and `cph_fe` were laid out before the 30 ps hold margin was added to `syn/config.mk` | both passed hold without it; `cph_acq` needed it and was laid out again with it |
+| `cph_corr` holds its per-slot state and mailbox in flops, about 98,600 cells per engine and half of the block | each array stays under the 4,096-bit flop limit, but state that is read one slot per cycle belongs in a register file (the platform's 1R1W `fakeregfile` macros), which would cut the engine by more than half; not changed in this release |
+| The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
+| `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 1.16e-4 chip (1/32 LSB point) and 1.54e-3 chip (1/2 LSB point) against 1e-5; the DLL integrator's increment round(c5 g / 2^s) is zero for delay errors below about 6e-3 chip, so it needs error feedback, and the integer sums of the model then still leave about 2e-5 chip |
+| C/N0 at coherent lengths of 10 and 20 ms reads 0.3 to 0.4 dB below a model of the estimator on the same sums | seen in the loop testbench, not checked by a test |
+| L5 reaches NH20 sync about 20 dumps after the seed, before the narrow 1 ms loop has removed the FLL's start-up error, so the first long dumps swing up to 0.13 cycle | no slip; the long-length jitter of L5 is measured after the first 100 long dumps |
+| Before the long coherent length the loop runs at a realized bandwidth below the programmed one (5.24 Hz for 10 Hz at 20 ms) | the scaled coefficients keep the analog prototype but not the z-domain correction of the long interval |
+| `RING_RD` is not cleared when the ring is enabled, and the ring-error status bit is set by the first error response only | the specification does not say what enabling does to `RING_RD`; the record-path proof's firmware model clears it first. The status behaviour was seen in the RTL and not tested |
+| `RING_RD` written every second cycle holds off the decision on records outside a TIC set | the progress bound of the record-path proof holds for writes at most every third cycle |
+| The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | One planted fault is waived and two are proved equivalent | m10 pads bits that only an illegal secondary index reaches (reason in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, proved by eqy |
-| `rtl/loop/cph_loop_core.sv` is 673 lines | a little over the split rule of about 600 lines of logic; the rest is the sequencer and the shared arithmetic operands |
