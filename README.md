@@ -68,7 +68,7 @@ the acquisition engine, the test plan and the design review.
 
 This is release 1.0. It has every feature of the specification. The sign-off runs outside CI
 (`make synth`, `make pnr`, `make gate`) were run on it, and what they did not cover or did not pass
-is listed under known issues, including a gate-level test that failed and was not explained.
+is listed under known issues, including a gate-level test with no recorded pass.
 
 ## Measured results
 
@@ -86,7 +86,7 @@ is listed under known issues, including a gate-level test that failed and was no
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,437 cells, 0 unrouted nets, 0 DRC violations, setup slack +938.6 ps (WC) and +1,462.0 ps (BC), hold slack +15.1 ps (WC) and +17.5 ps (BC) | `make pnr` |
 | layout, `cph_fe` | same | 44,865 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,059.2 ps (WC) and +1,497.7 ps (BC), hold slack +50.3 ps (WC) and +16.1 ps (BC) | `make pnr` |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
-| gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (673 s in Icarus); the C/A dump test failed on its first run and was not resolved for this release | `make gate` |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (673 s in Icarus); the C/A dump test has no recorded full pass (see known issues) | `make gate` |
 | coverage | 90% of lines and branches | 98.9% of lines, 97.2% of branches, 31 of 31 cover points hit | `make coverage` |
 | planted faults | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy, 1 waived | `make mutants` |
 
@@ -130,7 +130,7 @@ delays of 30% of the period (maximum) and 2% (minimum) on every port.
 | issue | reason |
 |---|---|
 | `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | an engine of `cph_corr` is about 98,600 cells, `cph_loop` 72,800 and `cph_meas` 52,700, past what routes in a session (about 30,000 cells an hour and 18 GB for 60,000 cells); `cph_host` (22,700 cells) has 5,337 port bits, more pins than the perimeter of its core takes at the flow's pitch |
-| `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) failed on the flow's netlist | it was run on the netlist of one engine and 32 correlators; whether the netlist or the gate-level harness is at fault was not found before this release, so the release has no gate-level functional check |
+| `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | its first run failed with unknown bits in the first dump's sums; a waveform showed the netlist clearing a sum as `~a & a` of accumulator flops that have no reset and were never written, which Icarus keeps unknown; the test now gives flops without reset random values before reset, as the RTL tests do, and a run shortened to the first dump then matched the model bit for bit (31 minutes), but no full run (about an hour) finished with a recorded result before this release |
 | `cph_code` and `cph_fe` were laid out before the 30 ps hold margin was added to `syn/config.mk` | both passed hold without it; `cph_acq` needed it and was laid out again with it |
 | `cph_corr` holds its per-slot state and mailbox in flops, about 98,600 cells per engine and half of the block | each array stays under the 4,096-bit flop limit, but state that is read one slot per cycle belongs in a register file (the platform's 1R1W `fakeregfile` macros), which would cut the engine by more than half; not changed in this release |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
