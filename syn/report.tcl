@@ -88,31 +88,28 @@ if { $stage == "synth" } {
       lappend starts $reg
     }
   }
-  foreach corner $::env(CORNERS) {
-    set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $corner \
-      -group_path_count 1]
-    if { [llength $paths] == 0 } {
-      fail "no timed path at corner $corner"
+
+  # the worst setup slack from the data pins at each corner
+  proc report_setup { label starts ends } {
+    foreach corner $::env(CORNERS) {
+      set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $corner \
+        -group_path_count 1]
+      if { [llength $paths] == 0 } {
+        fail "no timed path at corner $corner$label"
+      }
+      # read the slack before report_checks, which invalidates the path objects
+      set slack [sta::format_time [[lindex $paths 0] slack] 1]
+      report_checks -path_delay max -from $starts -to $ends -corner $corner
+      puts "synth $::env(DESIGN_NAME) $corner$label: worst setup slack $slack ps"
     }
-    # read the slack before report_checks, which invalidates the path objects
-    set slack [sta::format_time [[lindex $paths 0] slack] 1]
-    report_checks -path_delay max -from $starts -to $ends -corner $corner
-    puts "synth $top $corner: worst setup slack $slack ps"
   }
+
+  report_setup "" $starts $ends
 
   # A wide enable net on a small gate shows a delay that placement repairs, so the figure
   # after repair_design (resizing and buffering, no wire load yet) judges the logic depth.
   repair_design
-  foreach corner $::env(CORNERS) {
-    set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $corner \
-      -group_path_count 1]
-    if { [llength $paths] == 0 } {
-      fail "no timed path at corner $corner after repair_design"
-    }
-    set slack [sta::format_time [[lindex $paths 0] slack] 1]
-    report_checks -path_delay max -from $starts -to $ends -corner $corner
-    puts "synth $top $corner after repair_design: worst setup slack $slack ps"
-  }
+  report_setup " after repair_design" $starts $ends
   exit 0
 }
 
