@@ -1,37 +1,24 @@
 `timescale 1ns / 1ps
 
 module fakeram7_2048x39 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [10:0] addr_in,
-    input  logic [38:0] wd_in,
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [10:0] addr_in,
+    input logic [38:0] wd_in,
     output logic [38:0] rd_out
 );
 
-  // clk to rd_out in the liberty view
-  localparam real ReadDelay = 0.218;
-
-  // contents start unknown, as in silicon
-  logic [38:0] mem[2048];
-
-  always @(posedge clk) begin
-    if (ce_in === 1'b1 && we_in === 1'b0) begin
-      rd_out <= #(ReadDelay) mem[addr_in];
-    end else if (ce_in !== 1'b0) begin
-      // The views give no read data for a write cycle, so rd_out goes unknown
-      // and a netlist that uses it there fails.
-      rd_out <= #(ReadDelay) 'x;
-      if (we_in !== 1'b0) begin
-        if (^addr_in === 1'bx) begin
-          for (int word = 0; word < 2048; word++) mem[word] <= 'x;
-        end else if (ce_in === 1'b1 && we_in === 1'b1) begin
-          mem[addr_in] <= wd_in;
-        end else begin
-          mem[addr_in] <= 'x;
-        end
-      end
-    end
-  end
+  cph_fakeram_model #(
+      .Words(2048),
+      .Bits (39)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
