@@ -50,7 +50,6 @@ module cph_host_ring
   localparam int unsigned BufferDepth = 2;
   localparam int unsigned MaxOutstanding = 4;
   localparam int unsigned TypeWidth = $clog2(RecTypes);
-  localparam int unsigned BeatWidth = $clog2(RecBeats);
   localparam int unsigned TrackWidth = $clog2(MaxOutstanding);
   localparam int unsigned RecordShift = $clog2(RecBeats * 8);
   localparam logic [1:0] HoldoffCycles = 2'd2;

@@ -305,6 +305,27 @@ package cph_pkg;
     record_t data;
   } rec_stream_t;
 
+  // A record source is read by beat. While valid is high the host may read any beat of the head
+  // record, also in the cycle of ready, and gets it RecReadLatency cycles after the read. A beat
+  // read in the cycle of ready still belongs to the record that ready takes.
+  localparam int unsigned RecReadLatency = 2;
+  localparam int unsigned BeatWidth = $clog2(RecBeats);
+  typedef logic [BeatWidth-1:0] beat_t;
+
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic [7:0] count;
+  } rec_meta_t;
+
+  typedef struct packed {
+    logic  valid;
+    beat_t beat;
+  } beat_rd_t;
+
+  // loop status is read by channel and arrives LoopStatusLatency cycles after the select
+  localparam int unsigned LoopStatusLatency = 2;
+
   localparam int unsigned MarkFlagTic = 0;
   localparam int unsigned MarkFlagPps = 1;
   localparam int unsigned AcqFlagLast = 0;
