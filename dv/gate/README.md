@@ -1,0 +1,75 @@
+# Gate-level checks
+
+`make gate` simulates the synthesized netlist of the reduced build (`NumEngines` 1, `AcqCorrelators`
+32, every feature in) with the ASAP7 RVT cell models of the platform and the macro models in this
+folder. It is not part of `make test` or CI, because a run takes about an hour.
+
+## Netlist
+
+`make synth-reduced` synthesizes the block at that size through the flow (`CPH_PNR_PARAMS_cph_top`
+in `syn/config_pnr.mk`) and leaves the netlist in `build/syn/results/asap7/pnr_cph_top/base`, as
+`1_synth.v` or, where the ORFS release writes no `1_synth.v`, as `1_2_yosys.v`. `make gate` runs it
+first, unless `NETLIST=<file>` names another netlist.
+
+The build folder holds a copy of the netlist whose top module is renamed `cph_top_gate`. `cph_top.sv`
+wraps it under the name `cph_top` with the parameters of the RTL and stops the simulation for any
+other values, so `dv/top/tb_top.sv`, the bench and the driver of the top-level tests are used as they
+are. Both checks run in Icarus under cocotb.
+
+## Checks
+
+| check | test | passes when |
+|---|---|---|
+| model | `test_gate_model.test_ca_dumps` | one C/A channel (PRN 3, 0.9375 chip per sample) on 2,250 random samples writes two dump records whose epoch, receiver time, flags and sums equal the NumPy model, and no other dump record appears |
+| known | `test_gate_x.test_outputs_known` | `pready_o`, `pslverr_o`, `awvalid_o`, `wvalid_o`, `bready_o`, `arvalid_o`, `rready_o`, `irq_o` and `pps_o` are 0 or 1 at every falling clock edge from the first cycle after `rst_ni` rises to the end of the run |
+
+The known check starts with every flop and every macro unknown and sets no initial value. After reset
+it reads `ID` against the specification, reads an unlisted address that must end with `pslverr_o`,
+enables the record and TIC interrupts, sets up a ring with a threshold of one record, opens channel 0
+and plays 420 samples while a TIC falls every 120 samples with a PPS edge at each. The records are
+written through an AXI RAM that accepts every burst and read back while the samples arrive. The run
+fails at the first cycle with an X or Z and names the signal, and it also fails when no record lands
+or when `awvalid_o`, `wvalid_o`, `bready_o`, `irq_o` or `pps_o` never rises.
+
+The model check gives the flops without reset random values before reset (`gate_state.py`), as the
+2-state RTL tests do. This is needed because some datapath muxes of the netlist combine a flop with
+its own inverse. In the accumulators of `cph_corr_engine`, for example, the cleared sum of a new
+interval is formed as `a & ~a` of the old sum, which is 0 in silicon but stays unknown in Icarus and
+spreads through the carries into the dump records. The macro contents stay unknown. The code rate is
+higher than the nominal rate of `top::test_ca_one_channel`, so that two code epochs fit into about
+20,600 cycles.
+
+## Macro models
+
+| model | address | data |
+|---|---|---|
+| `fakeram7_128x64` | 7 bits | 64 bits |
+| `fakeram7_256x256` | 8 bits | 256 bits |
+| `fakeram7_2048x39` | 11 bits | 39 bits |
+
+The pins are those of the platform LEF views and the read delay is the clock-to-`rd_out` delay of the
+liberty views (0.218 ns for all three). With `ce_in` high and `we_in` low the addressed word appears on
+`rd_out` 0.218 ns after the rising edge of `clk`. With `ce_in` and `we_in` high the word is written
+and `rd_out` becomes unknown, because the views give no read data for a write cycle. With `ce_in` low
+`rd_out` holds. An unknown `ce_in` or `we_in` makes the addressed word unknown, and an unknown address
+in a write makes the whole array unknown. The contents start unknown.
+
+## Simulator
+
+Icarus builds the netlist (about 250,000 cells) in about 20 s and simulates about 7 cycles per
+second. Verilator needed more than 20 minutes and 6.5 GB only to translate the netlist, and its C++
+build ran out of memory next to a layout run. It is therefore not used, although it would have run
+the unchanged `top::test_ca_one_channel` (about 795,000 cycles, some 32 hours in Icarus).
+
+## Results
+
+Runs on netlists of the reduced build synthesized by the flow (Yosys 0.69) on the day of this
+revision, each of about 250,000 cells with about 24,300 flops without reset, 20,700 flops with
+asynchronous reset and ten macros (eight `fakeram7_128x64`, two `fakeram7_2048x39`):
+
+| check | result | run time |
+|---|---|---|
+| known | passed on three netlists, 4,441 cycles checked, 8 records written, `irq_o` high for 1,008 cycles, four PPS pulses | about 11 minutes alone, 15 beside the model check |
+| model, flops without reset left unknown | failed at 19,794 ns: the first dump record reached the AXI RAM with unknown upper bits in its sums (beat 2 on), traced to the `a & ~a` muxes of the correlator accumulators | 23 minutes |
+| model, flops without reset random | ran to the end, but its result was overwritten by the next run before it was read, so no verdict is recorded | 61 minutes |
+| model shortened to the first dump (1,130 samples, outside `make gate`), flops without reset random | passed, the dump record of epoch 1 at sample 1,092 equal to the model | 31 minutes |
