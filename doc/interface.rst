@@ -967,11 +967,26 @@ The mailbox
 ~~~~~~~~~~~
 
 Each channel has one mailbox entry. A dump writes the entry and sets its record flag when record
-enable is set, and its loop flag when the channel is in loop mode. The record writer copies the whole
-entry into its own buffer and clears the record flag in one cycle before the burst is issued, so a later
-dump can never mix into a record on the bus. If the record flag is still set when the channel dumps
-again, the older record is lost, the new dump record carries the ``lost`` flag, and ``LOST`` and the
-dump-lost status bit count it. The loops still receive the new dump.
+enable is set, and its loop flag when the channel is in loop mode. The entries of an engine are held
+in a register file with one write port, one read port and ten rows, one for each slot and a spare.
+An entry holds what its two readers need: the epoch count, the flags, the receiver time, the FCWs in
+effect from the epoch sample, the generation and the six sums.
+
+The record writer reads a dump record one beat per cycle, with beat 0 in the cycle in which it
+accepts the record, and the record counts as taken from that first read. A dump of the same channel
+that lands in the cycle of the first read or during the read is written into the spare row, and the
+row being read becomes the spare once the record is taken, so a later dump can never mix into a
+record. Such a dump is not a loss, and its record flag stays set after the take. If the record flag
+is still set when the channel dumps again and no read of the record has begun, the older record is
+lost, the new dump record carries the ``lost`` flag, and ``LOST`` and the dump-lost status bit count
+it. A record that the ring drops is taken without a read. The loops still receive the new dump.
+
+The two readers share the read port instead of keeping two copies of the sums. A record beat read
+is registered before it reaches the register file, so its beat returns two cycles after the read and
+the port is known to be busy one cycle ahead. The loops read the whole entry only in a cycle in which
+no record read holds the port of any engine, and capture it one cycle after their read. A record holds
+the port for eight cycles, so a loop read waits eight cycles for each dump record written back to
+back, at most 36 records after one sample.
 
 The ring
 ~~~~~~~~
@@ -1014,10 +1029,14 @@ Requests that meet
      - the loop post is dropped
    * - OPEN or CLOSE and an in-flight visit of the same slot
      - the in-flight visit is discarded. The next visit that sees the command restarts or stops the slot
-   * - a dump and the record writer's copy of the same mailbox entry
-     - the copy gets the old entry and the dump writes the new entry with its flag set
-   * - a dump and the loops' copy of the same mailbox entry
-     - as for the record writer
+   * - a dump and the record writer's first beat read of the same mailbox entry
+     - the record gets the old entry and the dump writes the new entry into the spare row with its flag set
+   * - a dump and a later beat read of the same record
+     - as for the first read. The flag stays set after the take
+   * - a dump and the loops' read of the same mailbox entry
+     - the loops get the old entry and the new dump queues the channel for the loops again
+   * - a record beat read and a loop read of one entry
+     - both get the same entry. The loop read uses the port in that cycle and the record read, which is registered, in the next
    * - a TIC sample while the previous set is still in the record path
      - the TIC is skipped and counted, the PPS is still placed
    * - OPEN or CLOSE while a TIC set is being written

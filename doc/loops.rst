@@ -26,12 +26,15 @@ Ports
    * - ``dump_valid_i[NumEngines]``, ``dump_slot_i[NumEngines]``
      - in
      - a dump of that engine's slot set its loop-pending flag in this cycle
+   * - ``take_ready_i``
+     - in
+     - the mailbox read port is free in this cycle
    * - ``take_sel_o``, ``take_o``
      - out
-     - channel to read, and a one-cycle take that clears its loop-pending flag
+     - channel to read, and a one-cycle read of its mailbox entry that clears its loop-pending flag
    * - ``entry_i``
      - in
-     - mailbox entry of ``take_sel_o``, combinational
+     - ``mbox_loop_t`` of the read, one cycle after ``take_o``
    * - ``gen_i[NumChannels]``
      - in
      - current generation of every channel
@@ -52,10 +55,10 @@ Dump events enter a FIFO of channel numbers in arrival order. Events of several 
 are queued in engine order. The FIFO holds one more entry than there are channels and cannot
 overflow, because a slot dumps at most once per code period.
 
-For each queued channel the control reads the configuration and state RAMs, takes the mailbox
-entry in the following cycle and captures the three tracked sums, the epoch count, the ``*_next``
-FCWs, the generation and the ``applied`` and ``loop`` flags. A channel that is no longer in loop
-mode is taken and dropped. C/A tracks the data sums. L2C and L5 track the pilot sums. The L5 pilot
+For each queued channel the control reads the configuration and state RAMs and the mailbox entry in
+one cycle in which the mailbox port is free, and in the following cycle captures the three tracked
+sums, the epoch count, the ``*_next`` FCWs, the generation and the ``applied`` and ``loop`` flags. A
+channel that is no longer in loop mode is taken and dropped. C/A tracks the data sums. L2C and L5 track the pilot sums. The L5 pilot
 prompt of a locked channel lies on the Q axis, so the L5 sums are turned by -90 degrees
 (I' = Q, Q' = -I) before use. All sums are shifted right by the configured sum shift and saturated
 to +/-32767.

@@ -20,14 +20,16 @@ module cph_corr #(
     output cph_pkg::chan_status_t                   status_o,
     output logic                  [NumChannels-1:0] rec_pending_o,
     input  cph_pkg::chan_t                          rec_sel_i,
+    input  cph_pkg::beat_rd_t                       rec_rd_i,
     input  logic                                    rec_take_i,
-    output cph_pkg::mbox_entry_t                    rec_entry_o,
+    output logic                  [           63:0] rec_beat_o,
     output logic                  [ NumEngines-1:0] loop_dump_valid_o,
     output cph_pkg::slot_t        [ NumEngines-1:0] loop_dump_slot_o,
     output logic                  [NumChannels-1:0] loop_pending_o,
     input  cph_pkg::chan_t                          loop_sel_i,
     input  logic                                    loop_take_i,
-    output cph_pkg::mbox_entry_t                    loop_entry_o,
+    output logic                                    loop_ready_o,
+    output cph_pkg::mbox_loop_t                     loop_entry_o,
     output cph_pkg::snap_wr_t     [ NumEngines-1:0] snap_o,
     output logic                                    dump_lost_o
 );
@@ -64,15 +66,20 @@ module cph_corr #(
   assign rec_loc    = locate(rec_sel_i);
   assign loop_loc   = locate(loop_sel_i);
 
-  cph_pkg::chan_status_t [NumEngines-1:0] engine_status;
-  cph_pkg::mbox_entry_t  [NumEngines-1:0] engine_rec_entry;
-  cph_pkg::mbox_entry_t  [NumEngines-1:0] engine_loop_entry;
-  logic                  [NumEngines-1:0] engine_dump_lost;
+  cph_pkg::chan_status_t [NumEngines-1:0]       engine_status;
+  logic                  [NumEngines-1:0][63:0] engine_rec_beat;
+  logic                  [NumEngines-1:0]       engine_rec_busy;
+  cph_pkg::mbox_loop_t   [NumEngines-1:0]       engine_loop_entry;
+  logic                  [NumEngines-1:0]       engine_dump_lost;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     cph_pkg::code_req_t code_req;
     cph_pkg::slot_cfg_t code_cfg;
     cph_pkg::code_rsp_t code_rsp;
+    cph_pkg::beat_rd_t  rec_rd;
+
+    assign rec_rd.valid = rec_rd_i.valid && rec_loc.valid && rec_loc.engine == cph_pkg::EngineWidth'(e);
+    assign rec_rd.beat = rec_rd_i.beat;
 
     cph_corr_engine u_engine (
         .clk_i(clk_i),
@@ -95,8 +102,10 @@ module cph_corr #(
         .status_o(engine_status[e]),
         .rec_pending_o(rec_pending_o[e*cph_pkg::NumSlots+:cph_pkg::NumSlots]),
         .rec_slot_i(rec_loc.slot),
+        .rec_rd_i(rec_rd),
         .rec_take_i(rec_take_i && rec_loc.valid && rec_loc.engine == cph_pkg::EngineWidth'(e)),
-        .rec_entry_o(engine_rec_entry[e]),
+        .rec_beat_o(engine_rec_beat[e]),
+        .rec_busy_o(engine_rec_busy[e]),
         .loop_pending_o(loop_pending_o[e*cph_pkg::NumSlots+:cph_pkg::NumSlots]),
         .loop_slot_i(loop_loc.slot),
         .loop_take_i(loop_take_i && loop_loc.valid && loop_loc.engine == cph_pkg::EngineWidth'(e)),
@@ -130,15 +139,66 @@ module cph_corr #(
     end
   end
 
-  assign status_o     = status_q;
-  assign rec_entry_o  = rec_loc.valid ? engine_rec_entry[rec_loc.engine] : '0;
-  assign loop_entry_o = loop_loc.valid ? engine_loop_entry[loop_loc.engine] : '0;
-  assign dump_lost_o  = |engine_dump_lost;
+  assign status_o    = status_q;
+  assign dump_lost_o = |engine_dump_lost;
+
+  // A record beat returns RecReadLatency cycles after its read, and the header beat gets the
+  // channel here because an engine does not know its own number.
+  typedef struct packed {
+    logic [cph_pkg::EngineWidth-1:0] engine;
+    cph_pkg::chan_t                  chan;
+    logic                            header;
+  } rec_tag_t;
+
+  rec_tag_t          [cph_pkg::RecReadLatency-1:0] rec_tag_q;
+  rec_tag_t                                        rec_tag;
+  cph_pkg::rec_hdr_t                               rec_hdr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_tag_q <= '0;
+    end else begin
+      rec_tag_q[0].engine <= rec_loc.engine;
+      rec_tag_q[0].chan   <= rec_sel_i;
+      rec_tag_q[0].header <= rec_rd_i.beat == '0;
+      for (int k = 1; k < cph_pkg::RecReadLatency; k++) begin
+        rec_tag_q[k] <= rec_tag_q[k-1];
+      end
+    end
+  end
+
+  assign rec_tag = rec_tag_q[cph_pkg::RecReadLatency-1];
+
+  always_comb begin
+    rec_beat_o = engine_rec_beat[rec_tag.engine];
+    rec_hdr    = cph_pkg::rec_hdr_t'(rec_beat_o);
+    if (rec_tag.header) begin
+      rec_hdr.chan = rec_tag.chan;
+      rec_beat_o   = rec_hdr;
+    end
+  end
+
+  // the loops read a mailbox in a cycle without a record read and get the entry a cycle later
+  logic [cph_pkg::EngineWidth-1:0] loop_engine_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_engine_q <= '0;
+    end else if (loop_take_i) begin
+      loop_engine_q <= loop_loc.engine;
+    end
+  end
+
+  assign loop_ready_o = !(|engine_rec_busy);
+  assign loop_entry_o = engine_loop_entry[loop_engine_q];
 
   `CPH_ASSERT(cmd_chan_range, cmd_valid_i && cmd_i.op != cph_pkg::ChanNop |-> cmd_loc.valid)
   `CPH_ASSERT(post_chan_range, loop_post_i.valid |-> post_loc.valid)
+  `CPH_ASSERT(rec_read_range, rec_rd_i.valid |-> rec_loc.valid)
   `CPH_ASSERT(rec_take_range, rec_take_i |-> rec_loc.valid)
   `CPH_ASSERT(loop_take_range, loop_take_i |-> loop_loc.valid)
+  `CPH_ASSERT(loop_take_ready, loop_take_i |-> loop_ready_o)
+  `CPH_ASSERT(one_record_read, $onehot0(engine_rec_busy))
   `CPH_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
   `CPH_ASSERT_KNOWN(loop_post_known, loop_post_i.valid)
 

@@ -8,9 +8,10 @@ module cph_loop #(
     input  logic                                    rst_ni,
     input  logic                  [ NumEngines-1:0] dump_valid_i,
     input  cph_pkg::slot_t        [ NumEngines-1:0] dump_slot_i,
+    input  logic                                    take_ready_i,
     output cph_pkg::chan_t                          take_sel_o,
     output logic                                    take_o,
-    input  cph_pkg::mbox_entry_t                    entry_i,
+    input  cph_pkg::mbox_loop_t                     entry_i,
     input  cph_pkg::gen_t         [NumChannels-1:0] gen_i,
     input  logic                                    cfg_valid_i,
     input  cph_pkg::chan_t                          cfg_chan_i,
@@ -63,6 +64,7 @@ module cph_loop #(
       .rst_ni (rst_ni),
       .push_i (dump_valid_i),
       .slot_i (dump_slot_i),
+      .ready_i(take_ready_i),
       .pop_i  (fifo_pop),
       .empty_o(fifo_empty),
       .head_o (fifo_head)
@@ -204,17 +206,18 @@ module cph_loop #(
         prompt_q <= entry_i.sums[SumPilotPrompt];
         late_q   <= entry_i.sums[SumPilotLate];
       end
-      epoch_q <= entry_i.hdr.epoch;
-      carr_fcw_next_q <= entry_i.hdr.carr_fcw_next;
-      code_fcw_next_q <= entry_i.hdr.code_fcw_next;
-      gen_q <= entry_i.hdr.gen;
-      applied_q <= entry_i.hdr.flags.applied;
-      from_loop_q <= entry_i.hdr.flags.loop;
+      epoch_q <= entry_i.epoch;
+      carr_fcw_next_q <= entry_i.carr_fcw_next;
+      code_fcw_next_q <= entry_i.code_fcw_next;
+      gen_q <= entry_i.gen;
+      applied_q <= entry_i.applied;
+      from_loop_q <= entry_i.from_loop;
     end
   end
 
-  assign take_sel_o = chan_q;
-  assign take_o = (state_q == LoopTake);
+  // the mailbox is read in the cycle of the pop and its entry is captured in LoopTake
+  assign take_sel_o = fifo_head;
+  assign take_o = fifo_pop;
 
   // channel mode, seed request and status
   loop_status_t status_next;

@@ -10,6 +10,7 @@ module cph_loop_intake #(
     input  logic                            rst_ni,
     input  logic           [NumEngines-1:0] push_i,
     input  cph_pkg::slot_t [NumEngines-1:0] slot_i,
+    input  logic                            ready_i,
     input  logic                            pop_i,
     output logic                            empty_o,
     output cph_pkg::chan_t                  head_o
@@ -58,7 +59,8 @@ module cph_loop_intake #(
     end
   end
 
-  assign empty_o = (count_q == '0);
+  // the head waits while a record read holds the mailbox port
+  assign empty_o = (count_q == '0) || !ready_i;
   assign head_o  = entries_q[read_q];
 
   `CPH_ASSERT(IntakeNoOverflow, count_q + (PtrWidth + 1)'(pushes) <= (PtrWidth + 1)'(Depth))

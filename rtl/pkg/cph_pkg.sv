@@ -206,6 +206,17 @@ package cph_pkg;
     sums_t sums;
   } mbox_entry_t;
 
+  // fields of a mailbox entry that the loops read
+  typedef struct packed {
+    logic [31:0] epoch;
+    logic [31:0] carr_fcw_next;
+    logic [31:0] code_fcw_next;
+    gen_t gen;
+    logic applied;
+    logic from_loop;
+    sums_t sums;
+  } mbox_loop_t;
+
   // snapshot of one slot on the TIC sample
   typedef struct packed {
     chip_t chip;

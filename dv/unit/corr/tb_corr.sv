@@ -23,13 +23,20 @@ module tb_corr
   output logic                [Chans-1:0]           rec_pending_o,
   input  logic                [ChanWidth-1:0]       rec_sel_i,
   input  logic                                      rec_take_i,
-  output logic                [$bits(mbox_entry_t)-1:0] rec_entry_o,
+  output logic                                      rec_read_o,
+  output logic                                      rec_busy_o,
+  output logic                                      rec_done_o,
+  output logic                [$bits(record_t)-1:0] rec_record_o,
   output logic                [NumEngines-1:0]      loop_dump_valid_o,
   output logic                [NumEngines*SlotWidth-1:0] loop_dump_slot_o,
   output logic                [Chans-1:0]           loop_pending_o,
   input  logic                [ChanWidth-1:0]       loop_sel_i,
   input  logic                                      loop_take_i,
-  output logic                [$bits(mbox_entry_t)-1:0] loop_entry_o,
+  output logic                                      loop_taken_o,
+  output logic                [$bits(mbox_loop_t)-1:0] loop_entry_o,
+  output logic                [NumEngines-1:0]      wr_valid_o,
+  output logic                [NumEngines*SlotWidth-1:0] wr_slot_o,
+  output logic                [NumEngines*$bits(mbox_entry_t)-1:0] wr_entry_o,
   output logic                [NumEngines*$bits(snap_wr_t)-1:0] snap_o,
   output logic                                      dump_lost_o
 );
@@ -57,8 +64,71 @@ module tb_corr
   slot_t    [NumEngines-1:0] dump_slot;
   snap_wr_t [NumEngines-1:0] snap;
   chan_status_t              status;
-  mbox_entry_t               rec_entry;
-  mbox_entry_t               loop_entry;
+  mbox_loop_t                loop_entry;
+  chan_t                     rec_sel;
+  beat_rd_t                  rec_rd;
+  logic                      rec_ready;
+  logic [63:0]               rec_beat;
+  logic                      loop_ready;
+
+  // Record reader as the host drives it: a take of a pending record reads beat 0 in its own cycle
+  // and beats 1 to 7 after it, with ready on beat 7. A take of a record that is not pending is a
+  // ready without a read.
+  logic  read_q;
+  beat_t read_beat_q;
+  chan_t read_chan_q;
+  logic  read_start;
+
+  assign read_start   = rec_take_i && !read_q && rec_pending_o[rec_sel_i];
+  assign rec_sel      = read_q ? read_chan_q : chan_t'(rec_sel_i);
+  assign rec_rd.valid = read_start || read_q;
+  assign rec_rd.beat  = read_q ? read_beat_q : '0;
+  assign rec_ready    = read_q ? (read_beat_q == beat_t'(RecBeats - 1)) : (rec_take_i && !read_start);
+  assign rec_read_o   = read_start;
+  assign rec_busy_o   = read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q      <= 1'b0;
+      read_beat_q <= '0;
+      read_chan_q <= '0;
+    end else if (read_start) begin
+      read_q      <= 1'b1;
+      read_beat_q <= beat_t'(1);
+      read_chan_q <= chan_t'(rec_sel_i);
+    end else if (read_q) begin
+      read_q      <= read_beat_q != beat_t'(RecBeats - 1);
+      read_beat_q <= read_beat_q + 1'b1;
+    end
+  end
+
+  // beats return RecReadLatency cycles after their read
+  logic    [RecReadLatency-1:0] back_valid_q;
+  beat_t   [RecReadLatency-1:0] back_beat_q;
+  record_t                      record_q;
+  logic                         done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_valid_q <= '0;
+      back_beat_q  <= '0;
+      done_q       <= 1'b0;
+    end else begin
+      back_valid_q <= {back_valid_q[RecReadLatency-2:0], rec_rd.valid};
+      back_beat_q  <= {back_beat_q[RecReadLatency-2:0], rec_rd.beat};
+      done_q       <= back_valid_q[RecReadLatency-1] &&
+                      back_beat_q[RecReadLatency-1] == beat_t'(RecBeats - 1);
+      if (back_valid_q[RecReadLatency-1]) begin
+        record_q[back_beat_q[RecReadLatency-1]] <= rec_beat;
+      end
+    end
+  end
+
+  assign rec_done_o   = done_q;
+  assign rec_record_o = record_q;
+
+  // the loops read only while no record read holds the port
+  assign loop_taken_o = loop_take_i && loop_ready;
 
   cph_corr #(
     .NumEngines(NumEngines)
@@ -76,14 +146,16 @@ module tb_corr
     .status_sel_i     (chan_t'(status_sel_i)),
     .status_o         (status),
     .rec_pending_o    (rec_pending_o),
-    .rec_sel_i        (chan_t'(rec_sel_i)),
-    .rec_take_i       (rec_take_i),
-    .rec_entry_o      (rec_entry),
+    .rec_sel_i        (rec_sel),
+    .rec_rd_i         (rec_rd),
+    .rec_take_i       (rec_ready),
+    .rec_beat_o       (rec_beat),
     .loop_dump_valid_o(loop_dump_valid_o),
     .loop_dump_slot_o (dump_slot),
     .loop_pending_o   (loop_pending_o),
     .loop_sel_i       (chan_t'(loop_sel_i)),
-    .loop_take_i      (loop_take_i),
+    .loop_take_i      (loop_taken_o),
+    .loop_ready_o     (loop_ready),
     .loop_entry_o     (loop_entry),
     .snap_o           (snap),
     .dump_lost_o      (dump_lost_o)
@@ -93,7 +165,22 @@ module tb_corr
   assign loop_dump_slot_o = dump_slot;
   assign snap_o           = snap;
   assign status_o         = status;
-  assign rec_entry_o      = rec_entry;
   assign loop_entry_o     = loop_entry;
+
+  // every mailbox write, with the lost flag the mailbox gives it
+  for (genvar e = 0; e < NumEngines; e++) begin : g_write
+    mbox_entry_t written;
+
+    always_comb begin
+      written            = '0;
+      written.hdr        = u_dut.g_engine[e].u_engine.u_mbox.wr_hdr_i;
+      written.hdr.flags.lost = u_dut.g_engine[e].u_engine.u_mbox.wr_lost;
+      written.sums       = u_dut.g_engine[e].u_engine.u_mbox.wr_sums_i;
+    end
+
+    assign wr_valid_o[e] = u_dut.g_engine[e].u_engine.u_mbox.wr_valid_i;
+    assign wr_slot_o[e*SlotWidth+:SlotWidth] = u_dut.g_engine[e].u_engine.u_mbox.wr_slot_i;
+    assign wr_entry_o[e*$bits(mbox_entry_t)+:$bits(mbox_entry_t)] = written;
+  end
 
 endmodule

@@ -1,16 +1,38 @@
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from corr_model import (CHAN_CMD, LOOP_POST, MBOX_ENTRY_WIDTH, NUM_SLOTS, OP_CLOSE,
-                        OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN, OP_STEER, SIG_CA, SIG_L2C, SIG_L5,
-                        SNAP_WR, STATUS, CorrModel, Event, Update, unpack_entry)
+from corr_model import (CHAN_CMD, FLAGS, LOOP_POST, MASK32, MASK64, MBOX_ENTRY_WIDTH, NUM_SLOTS,
+                        OP_CLOSE, OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN, OP_STEER, SIG_CA, SIG_L2C,
+                        SIG_L5, SNAP_WR, STATUS, CorrModel, Event, Struct, Update, unpack_entry)
 
 NUM_ENGINES = 2
 CHANS = NUM_ENGINES * NUM_SLOTS
 FIRST_STROBE = 20
+REC_BEATS = 8
+REC_DUMP = 1
+LOOP_HDR = Struct(("epoch", 32), ("carr_fcw_next", 32), ("code_fcw_next", 32), ("gen", 8),
+                  ("applied", 1), ("from_loop", 1))
+
+
+def unpack_sums(word):
+    return [((word >> (64 * k)) & MASK32, ((word >> (64 * k)) >> 32) & MASK32) for k in range(6)]
+
+
+def unpack_record(word):
+    """Dump record read beat by beat: (header fields, sums), channel, type and sequence."""
+    beats = [(word >> (64 * k)) & MASK64 for k in range(REC_BEATS)]
+    head = beats[0]
+    hdr = dict(epoch=head >> 32, rx_time=beats[1], flags=FLAGS.unpack((head >> 10) & 0x3F))
+    sums = [(b & MASK32, b >> 32) for b in beats[2:]]
+    return (hdr, sums), (head >> 4) & 0x3F, head & 0xF, (head >> 16) & 0xFFFF
+
+
+def unpack_loop(word):
+    return LOOP_HDR.unpack(word >> (6 * 64)), unpack_sums(word)
 
 
 def make_cfg(rng, sig, band, rec_en=1):
@@ -96,10 +118,24 @@ async def run_dut(dut, scenario):
     for event in scenario.events:
         events.setdefault(event.cycle, []).append(event)
     seen = dict(rec={c: [] for c in range(CHANS)}, loop={c: [] for c in range(CHANS)},
-                snaps=[], takes=[], loop_events=0, lost_pulses=0, modes=[])
+                snaps=[], takes=[], loop_events=0, lost_pulses=0, modes=[], both=0, during=[])
+    seen["written"] = {c: [] for c in range(CHANS)}
     rec_next = None
     loop_next = None
+    loop_fetch = None
     snap_width = SNAP_WR.width
+    entry_width = MBOX_ENTRY_WIDTH
+
+    # A record read holds the reader for eight cycles, so automatic reads keep out of the way of
+    # the scenario's own takes.
+    manual_cycles = sorted(e.cycle for e in scenario.events if e.kind == "take")
+    reading = deque()
+    read_end = -1
+    read_chan = None
+
+    def manual_soon(first, last):
+        return any(first <= c <= last for c in manual_cycles)
+
     for cycle in range(scenario.last_cycle + 1):
         n = strobe_at.get(cycle)
         dut.strobe_i.value = int(n is not None)
@@ -126,6 +162,7 @@ async def run_dut(dut, scenario):
         else:
             dut.post_i.value = 0
         rec_take = takes[0].chan if takes else rec_next
+        assert rec_take is None or cycle > read_end, f"cycle {cycle}: take while a record is read"
         dut.rec_take_i.value = int(rec_take is not None)
         dut.rec_sel_i.value = rec_take if rec_take is not None else 0
         dut.loop_take_i.value = int(loop_next is not None)
@@ -133,13 +170,38 @@ async def run_dut(dut, scenario):
 
         await ReadOnly()
         if rec_take is not None:
-            entry = unpack_entry(int(dut.rec_entry_o.value))
+            item = [cycle, rec_take, None]
             if takes:
-                seen["takes"].append((cycle, rec_take, entry))
+                seen["takes"].append(item)
+            if int(dut.rec_read_o.value):
+                reading.append((item, not takes))
+                read_end = cycle + REC_BEATS - 1
+                read_chan = rec_take
             else:
-                seen["rec"][rec_take].append(entry)
-        if loop_next is not None:
-            seen["loop"][loop_next].append(unpack_entry(int(dut.loop_entry_o.value)))
+                assert takes, f"cycle {cycle}: automatic take of chan {rec_take} not read"
+        if int(dut.rec_done_o.value):
+            (item, auto) = reading.popleft()
+            entry, chan, rtype, seq = unpack_record(int(dut.rec_record_o.value))
+            assert (chan, rtype, seq) == (item[1], REC_DUMP, 0), \
+                f"record header of chan {item[1]}: chan {chan} type {rtype} sequence {seq}"
+            if auto:
+                seen["rec"][chan].append(entry)
+            else:
+                item[2] = entry
+        if loop_fetch is not None:
+            seen["loop"][loop_fetch].append(unpack_loop(int(dut.loop_entry_o.value)))
+        loop_fetch = loop_next if loop_next is not None and int(dut.loop_taken_o.value) else None
+        if loop_fetch is not None and loop_fetch == rec_take and int(dut.rec_read_o.value):
+            seen["both"] += 1
+        wr_valid = int(dut.wr_valid_o.value)
+        for engine in range(NUM_ENGINES):
+            if (wr_valid >> engine) & 1:
+                slot = (int(dut.wr_slot_o.value) >> (4 * engine)) & 0xF
+                word = (int(dut.wr_entry_o.value) >> (engine * entry_width)) & ((1 << entry_width) - 1)
+                entry = unpack_entry(word)
+                seen["written"][engine * NUM_SLOTS + slot].append(entry)
+                if engine * NUM_SLOTS + slot == read_chan and read_end - REC_BEATS < cycle <= read_end:
+                    seen["during"].append((cycle, read_chan, entry[0]["flags"]["lost"]))
         snaps = int(dut.snap_o.value)
         for engine in range(NUM_ENGINES):
             snap = SNAP_WR.unpack(snaps >> (engine * snap_width))
@@ -151,14 +213,14 @@ async def run_dut(dut, scenario):
 
         pending = int(dut.rec_pending_o.value)
         rec_next = None
-        for chan in range(CHANS):
-            if (pending >> chan) & 1 and chan != rec_take and chan not in scenario.manual:
-                rec_next = chan
-                break
-        if cycle + 1 in events and any(e.kind == "take" for e in events[cycle + 1]):
-            rec_next = None
+        if cycle + 1 > read_end and not manual_soon(cycle + 1, cycle + REC_BEATS):
+            for chan in range(CHANS):
+                if ((pending >> chan) & 1 and chan != rec_take and chan not in scenario.manual
+                        and not (chan == read_chan and cycle <= read_end)):
+                    rec_next = chan
+                    break
         pending = int(dut.loop_pending_o.value)
-        taken = loop_next
+        taken = loop_next if loop_fetch is not None else None
         loop_next = None
         for chan in range(CHANS):
             if (pending >> chan) & 1 and chan != taken:
@@ -170,6 +232,8 @@ async def run_dut(dut, scenario):
     dut.post_i.value = 0
     dut.rec_take_i.value = 0
     dut.loop_take_i.value = 0
+    assert not reading, f"{len(reading)} records still being read at the end"
+    seen["takes"] = [tuple(item) for item in seen["takes"]]
     return seen
 
 
@@ -181,30 +245,56 @@ def dump_fields(entry):
     return hdr, flags, sums
 
 
-def expect_dump(log, chan, got, want):
+def expect_dump(log, chan, got, want, keys=None):
+    """Compares the fields that a reader gets (all of the header when keys is None)."""
     hdr, flags, sums = dump_fields(got)
     want_hdr = dict(want["hdr"])
     want_flags = dict(want_hdr.pop("flags"))
     for key, value in want_hdr.items():
-        assert hdr[key] == value, f"chan {chan} epoch {want_hdr['epoch']}: {key} {hdr[key]:#x} != {value:#x}"
+        if keys is None or key in keys:
+            assert hdr[key] == value, f"chan {chan} epoch {want_hdr['epoch']}: {key} {hdr[key]:#x} != {value:#x}"
     assert flags == want_flags, f"chan {chan} epoch {want_hdr['epoch']}: flags {flags} != {want_flags}"
     assert sums == want["sums"], f"chan {chan} epoch {want_hdr['epoch']}: sums {sums} != {want['sums']}"
+
+
+RECORD_KEYS = ("epoch", "rx_time")
+LOOP_KEYS = ("epoch", "carr_fcw_next", "code_fcw_next", "gen")
+
+
+def loop_as_entry(got):
+    """A loop read in the shape of a mailbox entry: its two flags and the header fields it has."""
+    hdr, sums = got
+    flags = dict(rsvd=0, lost=0, first=0, slew=0, loop=hdr["from_loop"], applied=hdr["applied"])
+    return dict((key, hdr[key]) for key in LOOP_KEYS) | dict(flags=flags), sums
+
+
+def expect_loop(log, chan, got, want):
+    hdr, sums = loop_as_entry(got)
+    want_flags = want["hdr"]["flags"]
+    want_two = dict(lost=0, first=0, slew=0, loop=want_flags["loop"], applied=want_flags["applied"])
+    expect_dump(log, chan, (hdr, sums), dict(hdr=dict(want["hdr"], flags=want_two), sums=want["sums"]),
+                keys=LOOP_KEYS)
 
 
 async def check(dut, scenario, model, seen):
     total = 0
     for chan in range(CHANS):
+        written = seen["written"][chan]
+        assert len(written) == len(model.dumps[chan]), \
+            f"chan {chan}: {len(written)} mailbox writes, model {len(model.dumps[chan])}"
+        for got_entry, want_entry in zip(written, model.dumps[chan]):
+            expect_dump(dut._log, chan, got_entry, want_entry)
         want = [d for d in model.dumps[chan]
                 if model.chans[chan].cfg.get("rec_en") and chan not in scenario.manual]
         got = seen["rec"][chan]
         assert len(got) == len(want), f"chan {chan}: {len(got)} dumps, model {len(want)}"
         for got_entry, want_entry in zip(got, want):
-            expect_dump(dut._log, chan, got_entry, want_entry)
+            expect_dump(dut._log, chan, got_entry, want_entry, keys=RECORD_KEYS)
         total += len(got)
         want_loop = [d for d in model.dumps[chan] if d["loop_flag"]]
         assert len(seen["loop"][chan]) == len(want_loop), f"chan {chan}: loop entries"
         for got_entry, want_entry in zip(seen["loop"][chan], want_loop):
-            expect_dump(dut._log, chan, got_entry, want_entry)
+            expect_loop(dut._log, chan, got_entry, want_entry)
     assert seen["loop_events"] == sum(d["loop_flag"] for c in model.dumps for d in model.dumps[c])
 
     want_snaps = sorted((cycle + 7, chan, snap) for cycle, chan, snap in model.snaps)
@@ -217,8 +307,9 @@ async def check(dut, scenario, model, seen):
     assert len(seen["takes"]) == len(want_takes)
     for (cycle, chan, entry), (want_cycle, want_chan, want_entry) in zip(seen["takes"], want_takes):
         assert (cycle, chan) == (want_cycle, want_chan)
+        assert (entry is None) == (want_entry is None), f"take of chan {chan} in cycle {cycle}"
         if want_entry is not None:
-            expect_dump(dut._log, chan, entry, want_entry)
+            expect_dump(dut._log, chan, entry, want_entry, keys=RECORD_KEYS)
     assert seen["lost_pulses"] == sum(ch.lost for ch in model.chans)
 
     # status window and per-channel vectors
@@ -397,6 +488,38 @@ async def test_take_racing_dump(dut):
 
 
 @cocotb.test()
+async def test_two_readers(dut):
+    """Record and loop reads of one entry in one cycle, and dumps landing while a record is read."""
+    manual = {1, 5, 11, 16}
+    sc = Scenario(seed=97, samples=2400, manual=manual)
+    rng = sc.rng
+    for chan in range(CHANS):
+        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
+        sc.events.append(Event(40 + chan, "cmd", chan, OP_LOOPS_ON))
+    probe = sc.model()
+
+    # a take reads the pending record while the next dump lands 1 to 7 cycles after it starts
+    planned = []
+    for chan in sorted(manual):
+        offset = 1
+        for dump in probe.dumps[chan][2:]:
+            cycle = dump["cycle"] + 6 - offset
+            if offset < REC_BEATS and all(abs(cycle - c) >= REC_BEATS for c, _ in planned):
+                planned.append((cycle, chan))
+                offset += 1
+        assert offset == REC_BEATS, f"chan {chan}: only {offset - 1} takes planned"
+    sc.events += [Event(cycle, "take", chan) for cycle, chan in planned]
+    sc.events.sort(key=lambda e: e.cycle)
+    model = await play(dut, sc)
+
+    during = [(cycle, chan, lost) for cycle, chan, lost in sc.seen["during"] if chan in manual]
+    assert len(during) == len(planned), f"{len(during)} dumps landed during a read, planned {len(planned)}"
+    assert not any(lost for _, _, lost in during), "a record read during a dump counted as lost"
+    assert sc.seen["both"] > 0, "no record and loop read of one entry in one cycle"
+    dut._log.info("%d dumps during a read, %d same-cycle reads", len(during), sc.seen["both"])
+
+
+@cocotb.test()
 async def test_spacing_boundaries(dut):
     """Code fractions landing exactly on the early and late thresholds."""
     sc = Scenario(seed=67, samples=900)
@@ -520,7 +643,7 @@ async def test_mailbox_fcws_at_handover(dut):
 
     for chan in chans:
         epoch, update = steered[chan]
-        entries = [hdr for hdr, _ in sc.seen["rec"][chan] if hdr["epoch"] == epoch]
+        entries = [hdr for hdr, _ in sc.seen["written"][chan] if hdr["epoch"] == epoch]
         assert len(entries) == 1, f"chan {chan}: no dump at epoch {epoch}"
         hdr = entries[0]
         want = dict(carr_fcw_used=opened[chan].carr_fcw, code_fcw_used=opened[chan].code_fcw,
@@ -528,10 +651,16 @@ async def test_mailbox_fcws_at_handover(dut):
         got = {key: hdr[key] for key in want}
         assert got == want, f"chan {chan}: FCWs {got} != {want}"
         assert hdr["flags"]["applied"] == 1 and hdr["flags"]["loop"] == 0, f"chan {chan}: {hdr['flags']}"
+        records = [r for r, _ in sc.seen["rec"][chan] if r["epoch"] == epoch]
+        assert len(records) == 1 and records[0] == {key: hdr[key] for key in records[0]}, \
+            f"chan {chan}: dump record differs from the mailbox entry"
 
         # the loops see the same entry first
         loop_entries = sc.seen["loop"][chan]
-        assert loop_entries and loop_entries[0][0] == hdr, f"chan {chan}: first loop entry differs"
+        assert loop_entries, f"chan {chan}: no loop entry"
+        loop_hdr, _ = loop_as_entry(loop_entries[0])
+        assert loop_hdr == {key: hdr[key] for key in loop_hdr if key != "flags"} | dict(
+            flags=dict(hdr["flags"], rsvd=0, lost=0, first=0, slew=0)), f"chan {chan}: first loop entry differs"
 
 
 @cocotb.test()

@@ -80,7 +80,10 @@ module tb_loop;
   slot_t [NumEngines-1:0] dump_slot;
   chan_t take_sel;
   logic take;
-  mbox_entry_t entry;
+  chan_t read_sel;
+  logic read;
+  logic read_ready;
+  mbox_loop_t entry;
   gen_t [NumChannels-1:0] gen;
   logic cfg_valid;
   chan_t cfg_chan;
@@ -95,8 +98,9 @@ module tb_loop;
     .rst_ni(rst_n),
     .dump_valid_i(dump_valid),
     .dump_slot_i(dump_slot),
-    .take_sel_o(take_sel),
-    .take_o(take),
+    .take_ready_i(read_ready),
+    .take_sel_o(read_sel),
+    .take_o(read),
     .entry_i(entry),
     .gen_i(gen),
     .cfg_valid_i(cfg_valid),
@@ -147,8 +151,39 @@ module tb_loop;
   assign cfg_valid = py_cfg_valid || hook_cfg_valid;
   assign cfg_chan = hook_cfg_valid ? hook_cfg_chan : py_cfg_chan;
   assign cfg = hook_cfg_valid ? hook_cfg : py_cfg;
-  // the entry is scrambled outside the take cycle, so a copy taken at any other time shows
-  always @(take_sel or take) entry = take ? mbox[take_sel] : ~mbox[take_sel];
+  // The mailbox is read a cycle before the loop takes the entry, and record reads hold the port
+  // in bursts of several cycles. take and take_sel mark the cycle in which the loop captures the
+  // entry, which is scrambled outside that cycle, so a copy taken at any other time shows.
+  mbox_loop_t entry_q;
+  int busy_left;
+
+  function automatic mbox_loop_t loop_view(mbox_entry_t full);
+    mbox_loop_t view;
+    view.epoch = full.hdr.epoch;
+    view.carr_fcw_next = full.hdr.carr_fcw_next;
+    view.code_fcw_next = full.hdr.code_fcw_next;
+    view.gen = full.hdr.gen;
+    view.applied = full.hdr.flags.applied;
+    view.from_loop = full.hdr.flags.loop;
+    view.sums = full.sums;
+    return view;
+  endfunction
+
+  always @(posedge clk) begin
+    take <= read;
+    take_sel <= read_sel;
+    if (read) begin
+      entry_q <= loop_view(mbox[read_sel]);
+    end
+    if (busy_left > 0) begin
+      busy_left <= busy_left - 1;
+    end else if ($urandom_range(63) == 0) begin
+      busy_left <= 8;
+    end
+    read_ready <= busy_left <= 1;
+  end
+
+  always_comb entry = take ? entry_q : ~entry_q;
 
   initial begin
     done = 1'b0;
@@ -161,6 +196,10 @@ module tb_loop;
     loop_mode = '0;
     mbox_flag = '0;
     cycle = 0;
+    take = 1'b0;
+    take_sel = '0;
+    busy_left = 0;
+    read_ready = 1'b1;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -363,7 +402,7 @@ module tb_loop;
   int busy_cycles;
 
   always @(posedge clk) begin
-    if (dut.fifo_empty && dut.state_q == '0 && !hook_cfg_valid && dump_valid == '0) begin
+    if (dut.u_intake.count_q == '0 && dut.state_q == '0 && !hook_cfg_valid && dump_valid == '0) begin
       quiet <= quiet + 1;
     end else begin
       quiet <= 0;
@@ -510,7 +549,6 @@ module tb_loop;
                     t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code);
         end
       end
-      entry = take ? mbox[take_sel] : ~mbox[take_sel];
 
       // dumps of one sample, slot by slot
       expected = 0;
