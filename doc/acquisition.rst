@@ -98,8 +98,11 @@ second pass.
 Records
 -------
 
-One acquisition record (type 3, channel 0) is offered on ``rec_o`` for every Doppler bin, in bin
-order. Each record is a set of one (``first`` and ``last`` set, ``count`` 1). The record writer
+One acquisition record (type 3, channel 0) is offered for every Doppler bin, in bin order. The
+record writer reads it beat by beat (``rec_rd_i``, ``rec_beat_o``) and takes it with
+``rec_ready_i``. A beat returns two cycles after its read and is taken from the record in the
+cycle of the read, because the next record can replace this one at the edge that ends the cycle of
+ready. Each record is a set of one (``first`` and ``last`` set, ``count`` 1). The record writer
 fills in the sequence number.
 
 .. list-table::
@@ -218,7 +221,7 @@ Special cases
 
 An abort (``abort_i``) stops the capture or the search in the next cycle. The sample pipeline, the
 drain, the non-coherent update and the tracker are cleared, and no further record is offered. A
-record already offered when the abort arrives stays on ``rec_o`` until it is taken, as the
+record already offered when the abort arrives stays offered until it is taken, as the
 valid-ready handshake requires. An aborted capture leaves no valid snapshot.
 
 ``start_i`` is ignored while the engine is busy, and also when ``capture`` is 0 and no valid

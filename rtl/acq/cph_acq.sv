@@ -3,17 +3,19 @@
 module cph_acq #(
     parameter int unsigned AcqCorrelators = 256
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  cph_pkg::sample_bus_t bus_i,
-    input  logic                 start_i,
-    input  logic                 abort_i,
-    input  cph_pkg::acq_cfg_t    cfg_i,
-    output cph_pkg::acq_status_t status_o,
-    output logic                 done_o,
-    output logic                 rec_valid_o,
-    input  logic                 rec_ready_i,
-    output cph_pkg::rec_stream_t rec_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  cph_pkg::sample_bus_t        bus_i,
+    input  logic                        start_i,
+    input  logic                        abort_i,
+    input  cph_pkg::acq_cfg_t           cfg_i,
+    output cph_pkg::acq_status_t        status_o,
+    output logic                        done_o,
+    output logic                        rec_valid_o,
+    output cph_pkg::rec_meta_t          rec_meta_o,
+    input  cph_pkg::beat_rd_t           rec_rd_i,
+    output logic                 [63:0] rec_beat_o,
+    input  logic                        rec_ready_i
 );
 
   import cph_pkg::*;
@@ -174,7 +176,7 @@ module cph_acq #(
   logic [DoppWidth-1:0] rec_dopp_q;
   logic [31:0] rec_fcw_q;
   logic rec_valid_q;
-  rec_stream_t rec_q;
+  record_t rec_q;
   rec_hdr_t rec_hdr;
   logic rec_take;
   logic record_busy;
@@ -257,7 +259,7 @@ module cph_acq #(
           end
         end
         AcqFinish: begin
-          if (rec_take && rec_q.data[0][10+AcqFlagLast]) begin
+          if (rec_take && rec_q[0][10+AcqFlagLast]) begin
             state_q <= AcqIdle;
             done_q  <= 1'b1;
           end
@@ -606,23 +608,38 @@ module cph_acq #(
       end
       if (trk_result && !flush) begin
         rec_valid_q <= 1'b1;
-        rec_q.first <= 1'b1;
-        rec_q.last <= 1'b1;
-        rec_q.count <= 8'd1;
-        rec_q.data[0] <= rec_hdr;
-        rec_q.data[1] <= capture_start_q;
-        rec_q.data[2] <= {16'd0, 4'd0, peak_bin, peak};
-        rec_q.data[3] <= {16'd0, 4'd0, second_bin, second};
-        rec_q.data[4] <= {rec_fcw_q, mean};
-        rec_q.data[5] <= {54'd0, g2_init_q};
-        rec_q.data[6] <= '0;
-        rec_q.data[7] <= '0;
+        rec_q[0] <= rec_hdr;
+        rec_q[1] <= capture_start_q;
+        rec_q[2] <= {16'd0, 4'd0, peak_bin, peak};
+        rec_q[3] <= {16'd0, 4'd0, second_bin, second};
+        rec_q[4] <= {rec_fcw_q, mean};
+        rec_q[5] <= {54'd0, g2_init_q};
+        rec_q[6] <= '0;
+        rec_q[7] <= '0;
+      end
+    end
+  end
+
+  // A beat is taken from the record in the cycle of its read, because the next record can replace
+  // this one at the edge that ends a read in the cycle of ready.
+  logic [RecReadLatency-1:0][63:0] beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else begin
+      if (rec_rd_i.valid) begin
+        beat_q[0] <= rec_q[rec_rd_i.beat];
+      end
+      for (int k = 1; k < RecReadLatency; k++) begin
+        beat_q[k] <= beat_q[k-1];
       end
     end
   end
 
   assign rec_valid_o = rec_valid_q;
-  assign rec_o = rec_q;
+  assign rec_meta_o = '{first: 1'b1, last: 1'b1, count: 8'd1};
+  assign rec_beat_o = beat_q[RecReadLatency-1];
   assign done_o = done_q;
   assign status_o = '{
           busy: state_q != AcqIdle,
@@ -633,6 +650,7 @@ module cph_acq #(
       };
 
   `CPH_ASSERT(RecordStable, rec_valid_q && !rec_ready_i |=> rec_valid_q && $stable(rec_q))
+  `CPH_ASSERT(ReadOnlyValid, rec_rd_i.valid |-> rec_valid_q)
   `CPH_ASSERT(RecordSlotFree, trk_result |-> !rec_valid_q || rec_ready_i)
   `CPH_ASSERT(DrainBeforeDump, dump_q |-> !drain_active_q)
   `CPH_ASSERT(IssueOnlySearching, issue |-> state_q == AcqSearch)

@@ -74,6 +74,11 @@ module tb_acq #(
 
   assign rx_time_o = count_q;
 
+  logic             acq_valid;
+  rec_meta_t        acq_meta;
+  beat_rd_t         acq_rd;
+  logic      [63:0] acq_beat;
+
   cph_acq #(
       .AcqCorrelators(AcqCorrelators)
   ) u_acq (
@@ -85,10 +90,68 @@ module tb_acq #(
       .cfg_i      (acq_cfg_t'(cfg_i)),
       .status_o   (status_o),
       .done_o     (done_o),
-      .rec_valid_o(rec_valid_o),
-      .rec_ready_i(rec_ready_i),
-      .rec_o      (rec_o)
+      .rec_valid_o(acq_valid),
+      .rec_meta_o (acq_meta),
+      .rec_rd_i   (acq_rd),
+      .rec_beat_o (acq_beat),
+      .rec_ready_i(rec_ready_i)
   );
+
+  // Host-side reader. While a record waits, one beat is read every cycle in a scrambled order, so
+  // every beat is read more than once and some in the cycle of ready. A returning beat must match
+  // the first copy of that beat of the record it was read for. The record goes to the test once all
+  // eight beats are in.
+  logic    [     BeatWidth-1:0] order_q;
+  logic                         gen_q;
+  logic    [      RecBeats-1:0] have_q;
+  record_t                      record_q;
+  record_t                      taken_q;
+  logic    [RecReadLatency-1:0] back_valid_q;
+  beat_t   [RecReadLatency-1:0] back_beat_q;
+  logic    [RecReadLatency-1:0] back_gen_q;
+  logic                         back_valid;
+  beat_t                        back_beat;
+  logic                         take;
+
+  assign acq_rd.valid = acq_valid;
+  assign acq_rd.beat  = beat_t'(order_q * 3'd5 + 3'd2);
+  assign back_valid   = back_valid_q[RecReadLatency-1];
+  assign back_beat    = back_beat_q[RecReadLatency-1];
+  assign take         = acq_valid && rec_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q      <= '0;
+      gen_q        <= 1'b0;
+      have_q       <= '0;
+      back_valid_q <= '0;
+      back_beat_q  <= '0;
+      back_gen_q   <= '0;
+    end else begin
+      order_q      <= order_q + 1'b1;
+      back_valid_q <= {back_valid_q[RecReadLatency-2:0], acq_rd.valid};
+      back_beat_q  <= {back_beat_q[RecReadLatency-2:0], acq_rd.beat};
+      back_gen_q   <= {back_gen_q[RecReadLatency-2:0], gen_q};
+      if (back_valid && back_gen_q[RecReadLatency-1] == gen_q) begin
+        if (!have_q[back_beat]) begin
+          record_q[back_beat] <= acq_beat;
+        end else if (record_q[back_beat] != acq_beat) begin
+          $error("record beat %0d read again differs", back_beat);
+        end
+        have_q[back_beat] <= 1'b1;
+      end else if (back_valid && taken_q[back_beat] != acq_beat) begin
+        $error("beat %0d read with ready differs from the record taken", back_beat);
+      end
+      if (take) begin
+        gen_q   <= !gen_q;
+        have_q  <= '0;
+        taken_q <= record_q;
+      end
+    end
+  end
+
+  assign rec_valid_o = acq_valid && (have_q == '1);
+  assign rec_o       = {acq_meta, record_q};
 
   cph_acq_tracker u_tracker (
       .clk_i         (clk_i),
