@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. Each fault below was shown with a concrete case and the plan was changed. A second reading of
 the plan and the requirements found the cases R1 to R5, and a review of the tracking loops at code
-level, with their coherent lengths, found R6 to R9. The last column names the test or run that
+level, with their coherent lengths, found R6 to R9. Working through the mailbox in register files and
+the record path read by beat found R10 to R13. The last column names the test or run that
 covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>``,
 ``dv/top`` (``top``) or ``dv/track`` (``track``).
 
@@ -132,3 +133,23 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - medium
      - The specification limits Bn T to 0.2 for the PLL, 0.1 for the FLL and 0.05 for the DLL.
      - ``loop::test_stability_limits``
+   * - R10
+     - A dump of a channel whose record the writer was reading beat by beat. The register-file row was rewritten between two beat reads and the record mixed two intervals.
+     - high
+     - The first beat read takes the record. A dump into the slot being read goes to a spare row, and the row that was read becomes the spare at the take. The record flag stays set for the new dump, which is not counted as lost.
+     - ``corr::test_two_readers``, ``host::test_record_copied_at_take``
+   * - R11
+     - The loops read a mailbox entry in the cycle in which a record beat read needed the only read port. The record beat has a fixed latency of two cycles and the loops capture the entry one cycle after their read, so neither could wait.
+     - medium
+     - Record beat reads are registered and have the port. The loops see the busy port one cycle ahead and read in a free cycle.
+     - ``corr::test_two_readers``, ``loop::test_jitter_ca`` (port held in random bursts)
+   * - R12
+     - Two dump records pending in engine 0 and one in engine 1. The next candidate was chosen in the cycle of the take with the old round-robin pointer, and the next acceptance came in the cycle after the take, so engine 0 was served twice.
+     - medium
+     - The candidate chosen in the cycle of a take already uses the advanced pointer.
+     - ``host::test_record_order``
+   * - R13
+     - An acquisition record taken in the cycle in which the result of the next Doppler bin arrived. A beat read in the cycle of ready returned a beat of the new record.
+     - medium
+     - A source takes the beat from its record in the cycle of the read.
+     - ``acq::test_configs`` (every beat read again and checked against the record it was read for)

@@ -53,15 +53,18 @@ its properties also run as concurrent assertions in Verilator.
        (``WrAfterOkay``, ``WrMovesOnOkay``); a TIC set becomes visible whole or not at all, also
        after an SLVERR inside it (``SetWhole``). While the memory keeps up (ready channels, each
        response within 8 cycles, ``RING_RD`` written at most every third cycle), an offered record is
-       accepted or dropped after at most 29 cycles of waiting and its burst address is on the bus
-       within 4 cycles of acceptance (``DecideBound``, ``IssueBound``).
+       accepted or dropped after at most 29 cycles of waiting, not counting the eight cycles in
+       which the record before it is read, and its burst address is on the bus within 4 cycles of
+       acceptance (``DecideBound``, ``IssueBound``).
      - unbounded by k-induction (smtbmc with bitwuzla) at depth 4 at ring sizes 8 and 4 with
-       fourteen helper invariants, and the bounds at depth 31 with those invariants assumed. The
+       sixteen helper invariants, and the bounds at depth 31 with those invariants assumed. The
        cover task reaches a three-record TIC set made visible and an SLVERR inside a set.
 
 The record harness varies only the tag, type, channel, flags, sequence and beat-index fields of a
-record, and resets only at the start. Its firmware model clears ``RING_RD`` before it enables the
-ring.
+record, and resets only at the start. Its sources return each beat two cycles after its read, a
+source that was not read returns the beat with its tag inverted, and a mailbox entry may change
+until the first beat read of its record. Its firmware model clears ``RING_RD`` before it enables
+the ring.
 
 Scenarios
 ---------
@@ -109,6 +112,12 @@ Scenarios
    * - A dump finds the record flag still set, so the older dump record is lost
      - ``corr::test_take_racing_dump``
      - ``dump_record_lost`` (``cph_corr_mbox``)
+   * - A dump lands while the record writer reads the same entry and goes to the spare row
+     - ``corr::test_two_readers``
+     - ``dump_during_read`` (``cph_corr_mbox``)
+   * - The record writer and the loops start to read one mailbox entry in the same cycle
+     - ``corr::test_two_readers``
+     - ``readers_same_slot`` (``cph_corr_mbox``)
    * - A loop post of an old generation is dropped by the correlator
      - ``corr::test_loop_posts``
      - ``loop_post_stale`` (``cph_corr_cmd``)

@@ -66,40 +66,52 @@ module cph_ring_fv
 
   // Record contents vary only in the tag, type, channel, flag and beat-index fields. The other
   // bits are constant, so that yosys folds them out of the record buffer.
-  function automatic record_t fill(rec_type_e rtype, logic [3:0] tag, logic [5:0] flags,
-                                   chan_t chan);
+  typedef struct packed {
+    rec_type_e  rtype;
+    logic [3:0] tag;
+    logic [5:0] flags;
+    chan_t      chan;
+  } desc_t;
+
+  function automatic record_t fill(desc_t desc);
     record_t data;
     for (int b = 1; b < RecBeats; b++) begin
-      data[b] = {52'h0, 4'(rtype), tag, 4'(b)};
+      data[b] = {52'h0, 4'(desc.rtype), desc.tag, 4'(b)};
     end
-    data[0] = {24'h0, tag, 4'h0, 16'hFFFF, flags, chan, rtype};
+    data[0] = {24'h0, desc.tag, 4'h0, 16'hFFFF, desc.flags, desc.chan, desc.rtype};
     return data;
   endfunction
 
-  function automatic mbox_entry_t entry_of(logic [3:0] tag);
-    mbox_entry_t entry;
-    entry = '0;
-    entry.hdr.epoch = {28'h0, tag};
-    entry.hdr.rx_time = {56'h0, tag, 4'h1};
-    entry.hdr.flags = dump_flags_t'({2'b00, tag});
-    for (int k = 0; k < NumSums; k++) begin
-      entry.sums[k] = {56'h0, tag, 4'(k + 2)};
-    end
-    return entry;
+  function automatic record_t with_seq(record_t data, logic [15:0] seq);
+    record_t out;
+    out           = data;
+    out[0][31:16] = seq;
+    return out;
+  endfunction
+
+  function automatic desc_t describe(rec_type_e rtype, logic [3:0] tag, logic [5:0] flags,
+                                     chan_t chan);
+    desc_t desc;
+    desc.rtype = rtype;
+    desc.tag   = tag;
+    desc.flags = flags;
+    desc.chan  = chan;
+    return desc;
   endfunction
 
   // TIC set source
-  logic              tic_valid_q;
-  logic              tic_busy_q;
-  logic              tic_first_q;
-  logic        [1:0] tic_left_q;
-  logic        [7:0] tic_count_q;
-  logic        [1:0] tic_index_q;
-  logic        [3:0] tic_tag_q;
-  logic              tic_ready;
-  logic              tic_done;
-  logic        [1:0] tic_count;
-  rec_stream_t       tic_rec;
+  logic            tic_valid_q;
+  logic            tic_busy_q;
+  logic            tic_first_q;
+  logic      [1:0] tic_left_q;
+  logic      [7:0] tic_count_q;
+  logic      [1:0] tic_index_q;
+  logic      [3:0] tic_tag_q;
+  logic            tic_ready;
+  logic            tic_done;
+  logic      [1:0] tic_count;
+  rec_meta_t       tic_meta;
+  desc_t           tic_desc;
 
   assign tic_done  = tic_valid_q && tic_ready;
   assign tic_count = (tic_count_i == 2'd0) ? 2'd1 : tic_count_i;
@@ -138,26 +150,25 @@ module cph_ring_fv
   end
 
   always_comb begin
-    tic_rec       = '0;
-    tic_rec.first = tic_first_q;
-    tic_rec.last  = (tic_left_q == '0);
-    tic_rec.count = tic_count_q;
+    tic_meta.first = tic_first_q;
+    tic_meta.last  = (tic_left_q == '0);
+    tic_meta.count = tic_count_q;
     if (tic_first_q) begin
-      tic_rec.data = fill(RecMark, tic_tag_q, 6'b000001, '0);
+      tic_desc = describe(RecMark, tic_tag_q, 6'b000001, '0);
     end else begin
-      tic_rec.data = fill(RecMeas, tic_tag_q, 6'b000000, chan_t'(tic_index_q));
+      tic_desc = describe(RecMeas, tic_tag_q, 6'b000000, chan_t'(tic_index_q));
     end
   end
 
   // single-record sources
-  logic              mark_valid_q;
-  logic        [3:0] mark_tag_q;
-  logic              mark_ready;
-  rec_stream_t       mark_rec;
-  logic              acq_valid_q;
-  logic        [3:0] acq_tag_q;
-  logic              acq_ready;
-  rec_stream_t       acq_rec;
+  logic        mark_valid_q;
+  logic  [3:0] mark_tag_q;
+  logic        mark_ready;
+  desc_t       mark_desc;
+  logic        acq_valid_q;
+  logic  [3:0] acq_tag_q;
+  logic        acq_ready;
+  desc_t       acq_desc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,34 +188,124 @@ module cph_ring_fv
     end
   end
 
-  always_comb begin
-    mark_rec      = '0;
-    mark_rec.data = fill(RecMark, mark_tag_q, 6'b000000, '0);
-    acq_rec       = '0;
-    acq_rec.data  = fill(RecAcq, acq_tag_q, 6'b000001, '0);
-  end
+  assign mark_desc = describe(RecMark, mark_tag_q, 6'b000000, '0);
+  assign acq_desc  = describe(RecAcq, acq_tag_q, 6'b000001, '0);
 
-  // mailbox flags, set by a dump and cleared by the take
-  logic        [NumChannels-1:0] pending_q;
-  chan_t                         rec_sel;
-  logic                          rec_take;
-  mbox_entry_t                   rec_entry;
+  // Mailbox flags, set by a dump and cleared by the take. An entry may change until the first
+  // beat read of its record and then holds until the take, and a dump during the read leaves the
+  // flag set after the take.
+  logic     [NumChannels-1:0] pending_q;
+  chan_t                      rec_sel;
+  beat_rd_t                   rec_rd;
+  logic                       rec_take;
+  logic                       claim_q;
+  logic                       claim_dump_q;
+  logic     [            3:0] claim_tag_q;
+  logic     [            3:0] dump_tag;
+  desc_t                      dump_desc;
+
+  assign dump_tag  = claim_q ? claim_tag_q : entry_tag_i;
+  assign dump_desc = describe(RecDump, dump_tag, {2'b00, dump_tag}, rec_sel);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
+      pending_q    <= '0;
+      claim_q      <= 1'b0;
+      claim_dump_q <= 1'b0;
+      claim_tag_q  <= '0;
     end else begin
+      if (rec_rd.valid && !claim_q && !rec_take) begin
+        claim_q      <= 1'b1;
+        claim_dump_q <= 1'b0;
+        claim_tag_q  <= entry_tag_i;
+      end else if (rec_take) begin
+        claim_q <= 1'b0;
+      end
+      if (dump_i && (claim_q || rec_rd.valid) && 32'(dump_slot_i) == 32'(rec_sel) && !rec_take) begin
+        claim_dump_q <= 1'b1;
+      end
       for (int c = 0; c < NumChannels; c++) begin
         if (dump_i && 32'(dump_slot_i) == c) begin
           pending_q[c] <= 1'b1;
         end else if (rec_take && 32'(rec_sel) == c) begin
-          pending_q[c] <= 1'b0;
+          pending_q[c] <= claim_q && claim_dump_q;
         end
       end
     end
   end
 
-  assign rec_entry = entry_of(entry_tag_i);
+  // Beat reads of every source return RecReadLatency cycles later. A source that was not read
+  // returns a beat with its tag inverted, so a wrong return select shows in the data.
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] source;
+    desc_t      desc;
+    beat_t      beat;
+  } stage_t;
+
+  beat_rd_t                      tic_rd;
+  beat_rd_t                      mark_rd;
+  beat_rd_t                      acq_rd;
+  stage_t                        read_now;
+  stage_t   [RecReadLatency-1:0] stage_q;
+  stage_t                        stage_out;
+  logic     [              63:0] tic_beat;
+  logic     [              63:0] mark_beat;
+  logic     [              63:0] acq_beat;
+  logic     [              63:0] dump_beat;
+
+  always_comb begin
+    read_now = '0;
+    if (tic_rd.valid) begin
+      read_now.valid  = 1'b1;
+      read_now.source = 2'd0;
+      read_now.desc   = tic_desc;
+      read_now.beat   = tic_rd.beat;
+    end else if (mark_rd.valid) begin
+      read_now.valid  = 1'b1;
+      read_now.source = 2'd1;
+      read_now.desc   = mark_desc;
+      read_now.beat   = mark_rd.beat;
+    end else if (acq_rd.valid) begin
+      read_now.valid  = 1'b1;
+      read_now.source = 2'd2;
+      read_now.desc   = acq_desc;
+      read_now.beat   = acq_rd.beat;
+    end else if (rec_rd.valid) begin
+      read_now.valid  = 1'b1;
+      read_now.source = 2'd3;
+      read_now.desc   = dump_desc;
+      read_now.beat   = rec_rd.beat;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q[0] <= read_now;
+      for (int k = 1; k < RecReadLatency; k++) begin
+        stage_q[k] <= stage_q[k-1];
+      end
+    end
+  end
+
+  function automatic logic [63:0] beat_of(stage_t stage, logic [1:0] source);
+    desc_t   desc;
+    record_t data;
+    desc = stage.desc;
+    if (stage.source != source) begin
+      desc.tag = ~desc.tag;
+    end
+    data = fill(desc);
+    return data[stage.beat];
+  endfunction
+
+  assign stage_out = stage_q[RecReadLatency-1];
+  assign tic_beat  = beat_of(stage_out, 2'd0);
+  assign mark_beat = beat_of(stage_out, 2'd1);
+  assign acq_beat  = beat_of(stage_out, 2'd2);
+  assign dump_beat = beat_of(stage_out, 2'd3);
 
   // Firmware makes one register write per APB transfer of two cycles. It clears RING_RD before it
   // enables the ring and leaves it alone until the first record of the new period, so that the
@@ -254,9 +355,12 @@ module cph_ring_fv
   end
 
   // record path
-  logic        rec_valid;
-  logic        rec_ready;
-  rec_stream_t rec;
+  logic             rec_valid;
+  rec_meta_t        rec;
+  rec_type_e        rec_type;
+  beat_rd_t         rec_read;
+  logic      [63:0] rec_beat;
+  logic             rec_ready;
 
   cph_host_arb #(
       .NumEngines(NumEngines)
@@ -264,21 +368,29 @@ module cph_ring_fv
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .tic_valid_i  (tic_valid_q),
+      .tic_meta_i   (tic_meta),
+      .tic_rd_o     (tic_rd),
+      .tic_beat_i   (tic_beat),
       .tic_ready_o  (tic_ready),
-      .tic_rec_i    (tic_rec),
       .mark_valid_i (mark_valid_q),
+      .mark_rd_o    (mark_rd),
+      .mark_beat_i  (mark_beat),
       .mark_ready_o (mark_ready),
-      .mark_rec_i   (mark_rec),
       .acq_valid_i  (acq_valid_q),
+      .acq_rd_o     (acq_rd),
+      .acq_beat_i   (acq_beat),
       .acq_ready_o  (acq_ready),
-      .acq_rec_i    (acq_rec),
       .rec_pending_i(pending_q),
       .rec_sel_o    (rec_sel),
+      .rec_rd_o     (rec_rd),
+      .rec_beat_i   (dump_beat),
       .rec_take_o   (rec_take),
-      .rec_entry_i  (rec_entry),
-      .rec_valid_o  (rec_valid),
-      .rec_ready_i  (rec_ready),
-      .rec_o        (rec)
+      .offer_valid_o(rec_valid),
+      .offer_meta_o (rec),
+      .offer_type_o (rec_type),
+      .offer_rd_i   (rec_read),
+      .offer_beat_o (rec_beat),
+      .offer_ready_i(rec_ready)
   );
 
   logic [AxiAddrWidth-1:0]       awaddr;
@@ -300,8 +412,11 @@ module cph_ring_fv
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .rec_valid_i  (rec_valid),
+      .rec_meta_i   (rec),
+      .rec_type_i   (rec_type),
+      .rec_rd_o     (rec_read),
+      .rec_beat_i   (rec_beat),
       .rec_ready_o  (rec_ready),
-      .rec_i        (rec),
       .ctrl_write_i (ctrl_write),
       .ctrl_enable_i(fw_enable_i),
       .ctrl_enable_o(ctrl_enable),
@@ -431,6 +546,8 @@ module cph_ring_fv
 
   // ring state seen from outside: enable periods and the stop
   logic          push;
+  logic          decided;
+  logic          waiting;
   logic          restart_write;
   logic          new_error;
   logic          landing;
@@ -447,6 +564,8 @@ module cph_ring_fv
 
   // acceptance is not visible at the ports, so it is taken from inside the writer
   assign push          = u_ring.push;
+  assign decided       = u_ring.offer_fire;
+  assign waiting       = rec_valid && !decided && !u_ring.copy_q;
   assign restart_write = ctrl_write && enabling && !error_flag_q;
   assign new_error     = b_error && !failed_q;
   assign landing       = b_fire && !bresp_i[1] && !failed_q;
@@ -485,7 +604,7 @@ module cph_ring_fv
         failed_q <= 1'b0;
       end
 
-      if (rec_valid && rec_ready) begin
+      if (decided) begin
         set_q <= set_q ? !rec.last : (rec.first && !rec.last);
       end
 
@@ -528,6 +647,7 @@ module cph_ring_fv
   logic                       track_head_q;
   index_t                     track_slot_q;
   record_t                    track_data_q;
+  desc_t                      track_desc_q;
   count_t                     track_aw_ahead_q;
   count_t                     track_w_ahead_q;
   count_t                     track_b_ahead_q;
@@ -545,8 +665,7 @@ module cph_ring_fv
   logic                       beat_match;
 
   always_comb begin
-    rec_seq           = rec.data;
-    rec_seq[0][31:16] = seq_now;
+    rec_seq = with_seq(fill(read_now.desc), seq_now);
   end
 
   assign pick = pick_i && push && (!track_q || track_shown_q || fresh_q);
@@ -575,6 +694,7 @@ module cph_ring_fv
       track_head_q     <= 1'b0;
       track_slot_q     <= '0;
       track_data_q     <= '0;
+      track_desc_q     <= '0;
       track_aw_ahead_q <= '0;
       track_w_ahead_q  <= '0;
       track_b_ahead_q  <= '0;
@@ -592,6 +712,7 @@ module cph_ring_fv
       track_head_q     <= rec.first && !rec.last && rec.count == 8'd3;
       track_slot_q     <= slot_now;
       track_data_q     <= rec_seq;
+      track_desc_q     <= read_now.desc;
       track_aw_ahead_q <= unissued_q - count_t'(aw_new);
       track_w_ahead_q  <= unwritten_q - count_t'(w_done);
       track_b_ahead_q  <= unanswered_q - count_t'(b_fire);
@@ -642,7 +763,7 @@ module cph_ring_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_q <= '0;
-    end else if (rec_valid && !rec_ready) begin
+    end else if (waiting) begin
       if (stall_q != '1) begin
         stall_q <= stall_q + 1'b1;
       end
@@ -703,6 +824,71 @@ module cph_ring_fv
   logic helper_track_buffer;
   logic helper_track_bus;
   logic helper_track_slot;
+  logic helper_copy;
+  logic helper_fill;
+
+  // Sources of the arbiter, in the order of its enumeration, and the source being read. The read
+  // source holds its record from the first beat read to the ready.
+  localparam logic [2:0] ArbNone = 3'd0;
+  localparam logic [2:0] ArbTic = 3'd1;
+  localparam logic [2:0] ArbMark = 3'd2;
+  localparam logic [2:0] ArbAcq = 3'd3;
+  localparam logic [2:0] ArbDump = 3'd4;
+
+  logic  [2:0] copy_arb;
+  logic  [1:0] copy_source;
+  desc_t       copy_desc;
+  logic        copy_valid;
+  logic        tic_in_copy;
+  logic        tic_last;
+  logic        lock_expected;
+  logic        set_expected;
+  logic  [1:0] newest;
+
+  function automatic logic [2:0] arb_code(logic [1:0] source);
+    return 3'(source) + 3'd1;
+  endfunction
+
+  assign copy_arb    = u_arb.read_source_q;
+  assign copy_source = 2'(copy_arb - 3'd1);
+  assign tic_in_copy = u_ring.copy_q && copy_arb == ArbTic;
+  assign tic_last    = tic_left_q == '0;
+  assign newest      = 2'(u_ring.buf_head_q ^ (u_ring.buf_count_q == 2'd2));
+
+  always_comb begin
+    unique case (copy_arb)
+      ArbTic: begin
+        copy_desc  = tic_desc;
+        copy_valid = tic_valid_q;
+      end
+      ArbMark: begin
+        copy_desc  = mark_desc;
+        copy_valid = mark_valid_q;
+      end
+      ArbAcq: begin
+        copy_desc  = acq_desc;
+        copy_valid = acq_valid_q;
+      end
+      default: begin
+        copy_desc  = dump_desc;
+        copy_valid = claim_q && pending_q[rec_sel] && copy_arb == ArbDump;
+      end
+    endcase
+  end
+
+  // the set flags of the writer move at the decision, the lock and the source at the ready
+  always_comb begin
+    lock_expected = set_q;
+    set_expected  = tic_busy_q && !tic_first_q;
+    if (tic_in_copy && tic_first_q && !tic_last) begin
+      lock_expected = 1'b0;
+      set_expected  = 1'b1;
+    end
+    if (tic_in_copy && !tic_first_q && tic_last) begin
+      lock_expected = 1'b1;
+      set_expected  = 1'b0;
+    end
+  end
 
   always_comb begin
     // the first cycle after reset, then the size registers and the free room settle in turn
@@ -792,14 +978,14 @@ module cph_ring_fv
       helper_free = helper_free && u_ring.free_q == LastSlot - distance(rd_q, u_ring.issue_q);
     end
 
-    helper_set = u_arb.lock_q == set_q && u_ring.set_active_q == set_q &&
-        set_q == (tic_busy_q && !tic_first_q) && (!tic_valid_q || tic_busy_q) &&
+    helper_set = u_arb.lock_q == lock_expected && u_ring.set_active_q == set_q &&
+        set_q == set_expected && (!tic_valid_q || tic_busy_q) &&
         (!tic_busy_q || (tic_count_q >= 8'd1 && tic_count_q <= 8'd3 &&
                          8'(tic_left_q) < tic_count_q &&
                          tic_first_q == (8'(tic_left_q) == tic_count_q - 8'd1)));
     if (u_ring.set_active_q && u_ring.set_accept_q && ring_running && !fresh_q) begin
       helper_set = helper_set &&
-          32'(distance(rd_q, u_ring.issue_q)) + 32'(tic_left_q) + 1 < RingSize;
+          32'(distance(rd_q, u_ring.issue_q)) + 32'(tic_left_q) + 32'(!tic_in_copy) < RingSize;
     end
 
     helper_track_state = !track_q || (!track_lost_q || (failed_q && !track_sent_q)) &&
@@ -812,9 +998,23 @@ module cph_ring_fv
     helper_track_buffer = 1'b1;
     if (track_in_buffer) begin
       helper_track_buffer = track_w_ahead_q < count_t'(u_ring.buf_count_q) &&
-          u_ring.buf_data_q[track_index] == track_data_q &&
+          u_ring.buf_seq_q[track_index] == track_data_q[0][31:16] &&
           u_ring.buf_addr_q[track_index] == track_addr &&
           u_ring.buf_hold_q[track_index] == track_hold_q;
+      for (int b = 0; b < RecBeats; b++) begin
+        if (32'(b) < 32'(u_ring.buf_fill_q[track_index])) begin
+          helper_track_buffer = helper_track_buffer &&
+              u_ring.buf_data_q[track_index][b] == track_data_q[b];
+        end
+      end
+      for (int k = 0; k < RecReadLatency; k++) begin
+        if (stage_q[k].valid && u_ring.fetch_q[k].index == track_index) begin
+          helper_track_buffer = helper_track_buffer && stage_q[k].desc == track_desc_q;
+        end
+      end
+      if (u_ring.copy_q && u_ring.copy_index_q == track_index) begin
+        helper_track_buffer = helper_track_buffer && copy_desc == track_desc_q;
+      end
       if (!track_sent_q) begin
         helper_track_buffer = helper_track_buffer && track_aw_ahead_q <= 4'd2 &&
             track_aw_ahead_q + count_t'(u_ring.buf_aw_q) == track_w_ahead_q + count_t'(aw_new);
@@ -826,6 +1026,62 @@ module cph_ring_fv
       end else begin
         helper_track_buffer = helper_track_buffer && track_beat_q == '0;
       end
+    end
+
+    // the record read, its beats in flight and the entry they fill
+    helper_copy = u_arb.read_q == u_ring.copy_q && 32'(rec_sel) < NumChannels &&
+        claim_q == (u_ring.copy_q && copy_arb == ArbDump) &&
+        (!u_ring.copy_q || (u_ring.copy_beat_q != '0 && copy_valid)) &&
+        (!track_q || track_data_q == with_seq(fill(track_desc_q), track_data_q[0][31:16]));
+    for (int k = 0; k < RecReadLatency; k++) begin
+      helper_copy = helper_copy && stage_q[k].valid == u_ring.fetch_q[k].valid;
+      if (stage_q[k].valid) begin
+        helper_copy = helper_copy && stage_q[k].beat == u_ring.fetch_q[k].beat &&
+            u_arb.back_q[k] == arb_code(stage_q[k].source);
+      end else begin
+        helper_copy = helper_copy && u_arb.back_q[k] == ArbNone;
+      end
+    end
+    if (u_ring.copy_q) begin
+      helper_copy = helper_copy && stage_q[0].valid &&
+          stage_q[0].beat == u_ring.copy_beat_q - 1'b1 &&
+          u_ring.fetch_q[0].index == u_ring.copy_index_q && stage_q[0].desc == copy_desc &&
+          stage_q[0].source == copy_source &&
+          ((u_ring.buf_count_q == '0 && u_ring.stop_q) ||
+           (u_ring.buf_count_q != '0 && u_ring.copy_index_q == newest[0]));
+    end else begin
+      helper_copy = helper_copy && (!stage_q[0].valid || stage_q[0].beat == beat_t'(RecBeats - 1));
+    end
+    if (stage_q[1].valid && stage_q[1].beat != beat_t'(RecBeats - 1)) begin
+      helper_copy = helper_copy && stage_q[0].valid &&
+          stage_q[0].beat == stage_q[1].beat + 1'b1 &&
+          u_ring.fetch_q[0].index == u_ring.fetch_q[1].index &&
+          stage_q[0].desc == stage_q[1].desc && stage_q[0].source == stage_q[1].source;
+    end
+
+    // landed beats of every entry in the buffer
+    helper_fill = (u_ring.buf_count_q == '0) ||
+        ({1'b0, u_ring.beat_q} <= u_ring.buf_fill_q[u_ring.buf_head_q]);
+    for (int i = 0; i < 2; i++) begin
+      int unsigned expected;
+      logic        filling;
+      expected = RecBeats;
+      filling  = 1'b0;
+      for (int k = 0; k < RecReadLatency; k++) begin
+        if (stage_q[k].valid && 32'(u_ring.fetch_q[k].index) == i) begin
+          expected = expected - 1;
+          filling  = 1'b1;
+        end
+      end
+      if (u_ring.copy_q && 32'(u_ring.copy_index_q) == i) begin
+        expected = expected - (RecBeats - 32'(u_ring.copy_beat_q));
+        filling  = 1'b1;
+      end
+      if (filling || u_ring.buf_count_q == 2'd2 ||
+          (u_ring.buf_count_q == 2'd1 && 32'(u_ring.buf_head_q) == i)) begin
+        helper_fill = helper_fill && 32'(u_ring.buf_fill_q[i]) == expected;
+      end
+      helper_fill = helper_fill && u_ring.buf_fill_q[i] <= 4'(RecBeats);
     end
 
     helper_track_bus = 1'b1;
@@ -885,7 +1141,7 @@ module cph_ring_fv
   `CPH_ASSERT(SetWhole, track_pass && track_hold_q |-> wr != next_slot(track_slot_q))
 
   // progress while the memory does not stall
-  `CPH_ASSERT(DecideBound, not ((rec_valid && !rec_ready && calm) [* DecideLimit + 1]))
+  `CPH_ASSERT(DecideBound, not ((waiting && calm) [* DecideLimit + 1]))
   `CPH_ASSERT(IssueBound, not ((track_wait && calm) [* IssueLimit + 1]))
 
   // helper invariants for the induction
@@ -903,6 +1159,8 @@ module cph_ring_fv
   `CPH_ASSERT(HelperTrackBuffer, helper_track_buffer)
   `CPH_ASSERT(HelperTrackBus, helper_track_bus)
   `CPH_ASSERT(HelperTrackSlot, helper_track_slot)
+  `CPH_ASSERT(HelperCopy, helper_copy)
+  `CPH_ASSERT(HelperFill, helper_fill)
 
   `CPH_COVER(SetShown, track_pass && track_head_q)
   `CPH_COVER(SetErrorMidway,
@@ -945,9 +1203,7 @@ module cph_ring_fv
       SetWhole : assert (!(track_pass && track_hold_q && wr == next_slot(track_slot_q)));
 
 `ifdef PROGRESS
-      DecideBound :
-      assert (!(rec_valid && !rec_ready && calm && stall_q >= DecideLimit &&
-                calm_q >= DecideLimit));
+      DecideBound : assert (!(waiting && calm && stall_q >= DecideLimit && calm_q >= DecideLimit));
       IssueBound :
       assert (!(track_wait && calm && track_age_q >= IssueLimit && calm_q >= IssueLimit));
 `endif
@@ -966,6 +1222,8 @@ module cph_ring_fv
       HelperTrackBuffer : assert (helper_track_buffer);
       HelperTrackBus : assert (helper_track_bus);
       HelperTrackSlot : assert (helper_track_slot);
+      HelperCopy : assert (helper_copy);
+      HelperFill : assert (helper_fill);
 
       SetShown : cover (track_pass && track_head_q);
       SetErrorMidway :

@@ -169,10 +169,10 @@ module tb_ring_fv;
       if (u_harness.new_error) begin
         errors <= errors + 1;
       end
-      if (u_harness.rec_valid && u_harness.rec_ready && u_harness.calm) begin
+      if (u_harness.decided && u_harness.calm) begin
         calm_offers <= calm_offers + 1;
       end
-      if (u_harness.rec_valid && !u_harness.rec_ready && u_harness.calm) begin
+      if (u_harness.waiting && u_harness.calm) begin
         longest_wait <= (longest_wait > shorter(u_harness.stall_q, u_harness.calm_q) + 1) ?
             longest_wait : shorter(u_harness.stall_q, u_harness.calm_q) + 1;
       end

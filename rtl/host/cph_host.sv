@@ -54,8 +54,9 @@ module cph_host
     input  chan_status_t                   status_i,
     input  logic         [NumChannels-1:0] rec_pending_i,
     output chan_t                          rec_sel_o,
+    output beat_rd_t                       rec_rd_o,
+    input  logic         [           63:0] rec_beat_i,
     output logic                           rec_take_o,
-    input  mbox_entry_t                    rec_entry_i,
     input  logic                           dump_lost_i,
     output logic                           loop_cfg_valid_o,
     output chan_t                          loop_cfg_chan_o,
@@ -65,11 +66,14 @@ module cph_host
     output logic                           tic_enable_o,
     output tic_cfg_t                       tic_cfg_o,
     input  logic                           tic_valid_i,
+    input  rec_meta_t                      tic_meta_i,
+    output beat_rd_t                       tic_rd_o,
+    input  logic         [           63:0] tic_beat_i,
     output logic                           tic_ready_o,
-    input  rec_stream_t                    tic_rec_i,
     input  logic                           mark_valid_i,
+    output beat_rd_t                       mark_rd_o,
+    input  logic         [           63:0] mark_beat_i,
     output logic                           mark_ready_o,
-    input  rec_stream_t                    mark_rec_i,
     input  logic                           tic_event_i,
     input  logic                           tic_skip_i,
     input  logic                           mark_event_i,
@@ -83,8 +87,9 @@ module cph_host
     input  acq_status_t                    acq_status_i,
     input  logic                           acq_done_i,
     input  logic                           acq_valid_i,
+    output beat_rd_t                       acq_rd_o,
+    input  logic         [           63:0] acq_beat_i,
     output logic                           acq_ready_o,
-    input  rec_stream_t                    acq_rec_i,
     input  rx_time_t                       rx_time_i,
     input  logic                           overrun_i,
     output logic         [           31:0] agc_window_o,
@@ -98,28 +103,31 @@ module cph_host
 
   localparam int unsigned IndexWidth = 24;
 
-  logic                               ctrl_write;
-  logic                               ctrl_enable_write;
-  logic                               ctrl_enable;
-  logic        [          63:0]       ring_base;
-  logic        [IndexWidth-1:0]       ring_size;
-  logic        [IndexWidth-1:0]       ring_rd;
-  logic                               ring_rd_write;
-  logic        [IndexWidth-1:0]       ring_wr;
-  logic        [IndexWidth-1:0]       ring_unread;
-  logic        [  RecTypes-1:0][31:0] drop_count;
-  logic                               ring_error;
-  logic                               ring_drop;
-  logic        [          31:0]       coal_threshold;
-  logic        [          31:0]       coal_timeout;
-  logic        [ NumStatus-1:0]       status;
-  logic        [ NumStatus-1:0]       status_clear;
-  logic        [ NumStatus-1:0]       status_event;
-  logic        [ NumStatus-1:0]       irq_enable;
-  logic                               cmd_error;
-  logic                               rec_valid;
-  logic                               rec_ready;
-  rec_stream_t                        rec;
+  logic                             ctrl_write;
+  logic                             ctrl_enable_write;
+  logic                             ctrl_enable;
+  logic      [          63:0]       ring_base;
+  logic      [IndexWidth-1:0]       ring_size;
+  logic      [IndexWidth-1:0]       ring_rd;
+  logic                             ring_rd_write;
+  logic      [IndexWidth-1:0]       ring_wr;
+  logic      [IndexWidth-1:0]       ring_unread;
+  logic      [  RecTypes-1:0][31:0] drop_count;
+  logic                             ring_error;
+  logic                             ring_drop;
+  logic      [          31:0]       coal_threshold;
+  logic      [          31:0]       coal_timeout;
+  logic      [ NumStatus-1:0]       status;
+  logic      [ NumStatus-1:0]       status_clear;
+  logic      [ NumStatus-1:0]       status_event;
+  logic      [ NumStatus-1:0]       irq_enable;
+  logic                             cmd_error;
+  logic                             offer_valid;
+  rec_meta_t                        offer_meta;
+  rec_type_e                        offer_type;
+  beat_rd_t                         offer_rd;
+  logic      [          63:0]       offer_beat;
+  logic                             offer_ready;
 
   cph_host_regs #(
       .NumEngines (NumEngines),
@@ -191,21 +199,29 @@ module cph_host
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .tic_valid_i  (tic_valid_i),
+      .tic_meta_i   (tic_meta_i),
+      .tic_rd_o     (tic_rd_o),
+      .tic_beat_i   (tic_beat_i),
       .tic_ready_o  (tic_ready_o),
-      .tic_rec_i    (tic_rec_i),
       .mark_valid_i (mark_valid_i),
+      .mark_rd_o    (mark_rd_o),
+      .mark_beat_i  (mark_beat_i),
       .mark_ready_o (mark_ready_o),
-      .mark_rec_i   (mark_rec_i),
       .acq_valid_i  (acq_valid_i),
+      .acq_rd_o     (acq_rd_o),
+      .acq_beat_i   (acq_beat_i),
       .acq_ready_o  (acq_ready_o),
-      .acq_rec_i    (acq_rec_i),
       .rec_pending_i(rec_pending_i),
       .rec_sel_o    (rec_sel_o),
+      .rec_rd_o     (rec_rd_o),
+      .rec_beat_i   (rec_beat_i),
       .rec_take_o   (rec_take_o),
-      .rec_entry_i  (rec_entry_i),
-      .rec_valid_o  (rec_valid),
-      .rec_ready_i  (rec_ready),
-      .rec_o        (rec)
+      .offer_valid_o(offer_valid),
+      .offer_meta_o (offer_meta),
+      .offer_type_o (offer_type),
+      .offer_rd_i   (offer_rd),
+      .offer_beat_o (offer_beat),
+      .offer_ready_i(offer_ready)
   );
 
   cph_host_ring #(
@@ -214,9 +230,12 @@ module cph_host
   ) u_ring (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .rec_valid_i  (rec_valid),
-      .rec_ready_o  (rec_ready),
-      .rec_i        (rec),
+      .rec_valid_i  (offer_valid),
+      .rec_meta_i   (offer_meta),
+      .rec_type_i   (offer_type),
+      .rec_rd_o     (offer_rd),
+      .rec_beat_i   (offer_beat),
+      .rec_ready_o  (offer_ready),
       .ctrl_write_i (ctrl_write),
       .ctrl_enable_i(ctrl_enable_write),
       .ctrl_enable_o(ctrl_enable),

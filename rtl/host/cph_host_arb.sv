@@ -7,23 +7,31 @@ module cph_host_arb
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                          tic_valid_i,
-    output logic                          tic_ready_o,
-    input  rec_stream_t                   tic_rec_i,
-    input  logic                          mark_valid_i,
-    output logic                          mark_ready_o,
-    input  rec_stream_t                   mark_rec_i,
-    input  logic                          acq_valid_i,
-    output logic                          acq_ready_o,
-    input  rec_stream_t                   acq_rec_i,
-    input  logic        [NumChannels-1:0] rec_pending_i,
-    output chan_t                         rec_sel_o,
-    output logic                          rec_take_o,
-    input  mbox_entry_t                   rec_entry_i,
+    input  logic                        tic_valid_i,
+    input  rec_meta_t                   tic_meta_i,
+    output beat_rd_t                    tic_rd_o,
+    input  logic      [           63:0] tic_beat_i,
+    output logic                        tic_ready_o,
+    input  logic                        mark_valid_i,
+    output beat_rd_t                    mark_rd_o,
+    input  logic      [           63:0] mark_beat_i,
+    output logic                        mark_ready_o,
+    input  logic                        acq_valid_i,
+    output beat_rd_t                    acq_rd_o,
+    input  logic      [           63:0] acq_beat_i,
+    output logic                        acq_ready_o,
+    input  logic      [NumChannels-1:0] rec_pending_i,
+    output chan_t                       rec_sel_o,
+    output beat_rd_t                    rec_rd_o,
+    input  logic      [           63:0] rec_beat_i,
+    output logic                        rec_take_o,
 
-    output logic        rec_valid_o,
-    input  logic        rec_ready_i,
-    output rec_stream_t rec_o
+    output logic             offer_valid_o,
+    output rec_meta_t        offer_meta_o,
+    output rec_type_e        offer_type_o,
+    input  beat_rd_t         offer_rd_i,
+    output logic      [63:0] offer_beat_o,
+    input  logic             offer_ready_i
 );
 
   `include "cph_assert.svh"
@@ -40,6 +48,7 @@ module cph_host_arb
 
   // dump candidate, chosen a cycle ahead of its grant
   logic  [  EngineBits-1:0] rr_q;
+  logic  [  EngineBits-1:0] rr;
   chan_t                    sel_q;
   logic  [  EngineBits-1:0] sel_engine_q;
   logic                     sel_valid_q;
@@ -60,6 +69,9 @@ module cph_host_arb
     pending = rec_pending_i & ~taken;
   end
 
+  // a take moves the round robin, and the candidate of the next cycle already follows it
+  assign rr = rec_take_o ? ((32'(sel_engine_q) == NumEngines - 1) ? '0 : sel_engine_q + 1'b1) : rr_q;
+
   always_comb begin
     logic [NumEngines-1:0]      engine_any;
     logic [NumEngines-1:0][3:0] engine_slot;
@@ -79,7 +91,7 @@ module cph_host_arb
     cand_chan   = '0;
     for (int k = NumEngines - 1; k >= 0; k--) begin
       int unsigned e;
-      e = (32'(rr_q) + 32'(k) < NumEngines) ? 32'(rr_q) + 32'(k) : 32'(rr_q) + 32'(k) - NumEngines;
+      e = (32'(rr) + 32'(k) < NumEngines) ? 32'(rr) + 32'(k) : 32'(rr) + 32'(k) - NumEngines;
       if (engine_any[e]) begin
         cand_valid  = 1'b1;
         cand_engine = EngineBits'(e);
@@ -88,6 +100,9 @@ module cph_host_arb
     end
   end
 
+  // the candidate is held from the first beat read of a dump record to its take
+  logic dump_reading;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_q         <= '0;
@@ -95,105 +110,140 @@ module cph_host_arb
       sel_engine_q <= '0;
       sel_valid_q  <= 1'b0;
     end else begin
-      sel_q        <= cand_chan;
-      sel_engine_q <= cand_engine;
-      sel_valid_q  <= cand_valid;
-      if (rec_take_o) begin
-        rr_q <= (32'(sel_engine_q) == NumEngines - 1) ? '0 : sel_engine_q + 1'b1;
+      if (!dump_reading || offer_ready_i) begin
+        sel_q        <= cand_chan;
+        sel_engine_q <= cand_engine;
+        sel_valid_q  <= cand_valid;
       end
+      rr_q <= rr;
     end
   end
 
-  // dump record from the mailbox entry
-  rec_stream_t dump_rec;
-  rec_hdr_t    dump_hdr;
-  logic        dump_valid;
+  // dump candidate
+  logic dump_valid;
 
   assign dump_valid = sel_valid_q && pending_any[sel_q];
 
-  always_comb begin
-    dump_hdr         = '0;
-    dump_hdr.word    = rec_entry_i.hdr.epoch;
-    dump_hdr.flags   = rec_entry_i.hdr.flags;
-    dump_hdr.chan    = sel_q;
-    dump_hdr.rtype   = RecDump;
-
-    dump_rec         = '0;
-    dump_rec.first   = 1'b1;
-    dump_rec.last    = 1'b1;
-    dump_rec.count   = 8'd1;
-    dump_rec.data[0] = dump_hdr;
-    dump_rec.data[1] = rec_entry_i.hdr.rx_time;
-    for (int k = 0; k < NumSums; k++) begin
-      dump_rec.data[2+k] = rec_entry_i.sums[k];
-    end
-  end
-
-  // source priority, held on the TIC source for a whole set
+  // Source priority, held on the TIC source for a whole set and on one source from the first
+  // beat read of a record to its ready.
   logic    lock_q;
+  logic    read_q;
+  source_e read_source_q;
+  source_e pick;
   source_e source;
 
   always_comb begin
     if (lock_q) begin
-      source = tic_valid_i ? SourceTic : SourceNone;
+      pick = tic_valid_i ? SourceTic : SourceNone;
     end else if (tic_valid_i) begin
-      source = SourceTic;
+      pick = SourceTic;
     end else if (mark_valid_i) begin
-      source = SourceMark;
+      pick = SourceMark;
     end else if (acq_valid_i) begin
-      source = SourceAcq;
+      pick = SourceAcq;
     end else if (dump_valid) begin
-      source = SourceDump;
+      pick = SourceDump;
     end else begin
-      source = SourceNone;
+      pick = SourceNone;
     end
   end
 
-  function automatic rec_stream_t single(rec_stream_t rec);
-    rec_stream_t out;
-    out       = rec;
-    out.first = 1'b1;
-    out.last  = 1'b1;
-    out.count = 8'd1;
-    return out;
-  endfunction
+  assign source       = read_q ? read_source_q : pick;
+  assign dump_reading = (source == SourceDump) && (read_q || offer_rd_i.valid);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q        <= 1'b0;
+      read_source_q <= SourceNone;
+    end else if (offer_ready_i) begin
+      read_q <= 1'b0;
+    end else if (offer_rd_i.valid) begin
+      read_q        <= 1'b1;
+      read_source_q <= source;
+    end
+  end
+
+  // mark, acquisition and dump records are single
   always_comb begin
+    offer_meta_o       = '0;
+    offer_meta_o.first = 1'b1;
+    offer_meta_o.last  = 1'b1;
+    offer_meta_o.count = 8'd1;
     unique case (source)
-      SourceTic:  rec_o = tic_rec_i;
-      SourceMark: rec_o = single(mark_rec_i);
-      SourceAcq:  rec_o = single(acq_rec_i);
-      SourceDump: rec_o = dump_rec;
-      default:    rec_o = dump_rec;
+      SourceTic: begin
+        offer_meta_o = tic_meta_i;
+        offer_type_o = tic_meta_i.first ? RecMark : RecMeas;
+      end
+      SourceMark: offer_type_o = RecMark;
+      SourceAcq:  offer_type_o = RecAcq;
+      default:    offer_type_o = RecDump;
     endcase
   end
 
-  assign rec_valid_o  = (source != SourceNone);
-  assign tic_ready_o  = (source == SourceTic) && rec_ready_i;
-  assign mark_ready_o = (source == SourceMark) && rec_ready_i;
-  assign acq_ready_o  = (source == SourceAcq) && rec_ready_i;
-  assign rec_take_o   = (source == SourceDump) && rec_ready_i;
+  assign offer_valid_o = (source != SourceNone);
+
+  // beat reads, and the source of each read until its beat returns
+  source_e [RecReadLatency-1:0] back_q;
+
+  always_comb begin
+    tic_rd_o        = offer_rd_i;
+    mark_rd_o       = offer_rd_i;
+    acq_rd_o        = offer_rd_i;
+    rec_rd_o        = offer_rd_i;
+    tic_rd_o.valid  = offer_rd_i.valid && (source == SourceTic);
+    mark_rd_o.valid = offer_rd_i.valid && (source == SourceMark);
+    acq_rd_o.valid  = offer_rd_i.valid && (source == SourceAcq);
+    rec_rd_o.valid  = offer_rd_i.valid && (source == SourceDump);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_q <= {RecReadLatency{SourceNone}};
+    end else begin
+      back_q[0] <= offer_rd_i.valid ? source : SourceNone;
+      for (int k = 1; k < RecReadLatency; k++) begin
+        back_q[k] <= back_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (back_q[RecReadLatency-1])
+      SourceTic:  offer_beat_o = tic_beat_i;
+      SourceMark: offer_beat_o = mark_beat_i;
+      SourceAcq:  offer_beat_o = acq_beat_i;
+      default:    offer_beat_o = rec_beat_i;
+    endcase
+  end
+
+  assign tic_ready_o  = (source == SourceTic) && offer_ready_i;
+  assign mark_ready_o = (source == SourceMark) && offer_ready_i;
+  assign acq_ready_o  = (source == SourceAcq) && offer_ready_i;
+  assign rec_take_o   = (source == SourceDump) && offer_ready_i;
   assign rec_sel_o    = sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q <= 1'b0;
     end else if (tic_valid_i && tic_ready_o) begin
-      if (tic_rec_i.last) begin
+      if (tic_meta_i.last) begin
         lock_q <= 1'b0;
-      end else if (tic_rec_i.first) begin
+      end else if (tic_meta_i.first) begin
         lock_q <= 1'b1;
       end
     end
   end
 
   `CPH_ASSERT(OneGrant, $onehot0({tic_ready_o, mark_ready_o, acq_ready_o, rec_take_o}))
+  `CPH_ASSERT(OneRead, $onehot0({tic_rd_o.valid, mark_rd_o.valid, acq_rd_o.valid, rec_rd_o.valid}))
+  `CPH_ASSERT(ReadOffered, offer_rd_i.valid |-> offer_valid_o)
   `CPH_ASSERT(TakePending, rec_take_o |-> pending_any[rec_sel_o])
   `CPH_ASSERT(SelectInRange, sel_valid_q |-> (32'(sel_q) < NumChannels))
+  `CPH_ASSERT(SelectHeld, read_q && (read_source_q == SourceDump) |-> $stable(rec_sel_o))
   `CPH_ASSERT(LockOnlyTic, lock_q |-> !(mark_ready_o || acq_ready_o || rec_take_o))
-  `CPH_ASSUME(TicHeld, (tic_valid_i && !tic_ready_o) |=> tic_valid_i && $stable(tic_rec_i))
-  `CPH_ASSUME(MarkHeld, (mark_valid_i && !mark_ready_o) |=> mark_valid_i && $stable(mark_rec_i))
-  `CPH_ASSUME(AcqHeld, (acq_valid_i && !acq_ready_o) |=> acq_valid_i && $stable(acq_rec_i))
-  `CPH_ASSUME(TicSetStart, (tic_valid_i && !lock_q) |-> tic_rec_i.first)
+  `CPH_ASSUME(TicHeld, (tic_valid_i && !tic_ready_o) |=> tic_valid_i && $stable(tic_meta_i))
+  `CPH_ASSUME(MarkHeld, (mark_valid_i && !mark_ready_o) |=> mark_valid_i)
+  `CPH_ASSUME(AcqHeld, (acq_valid_i && !acq_ready_o) |=> acq_valid_i)
+  `CPH_ASSUME(TicSetStart, (tic_valid_i && !lock_q) |-> tic_meta_i.first)
 
 endmodule

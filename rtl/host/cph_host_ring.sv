@@ -7,9 +7,12 @@ module cph_host_ring
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic        rec_valid_i,
-    output logic        rec_ready_o,
-    input  rec_stream_t rec_i,
+    input  logic             rec_valid_i,
+    input  rec_meta_t        rec_meta_i,
+    input  rec_type_e        rec_type_i,
+    output beat_rd_t         rec_rd_o,
+    input  logic      [63:0] rec_beat_i,
+    output logic             rec_ready_o,
 
     input  logic                        ctrl_write_i,
     input  logic                        ctrl_enable_i,
@@ -54,6 +57,12 @@ module cph_host_ring
   localparam int unsigned RecordShift = $clog2(RecBeats * 8);
   localparam logic [1:0] HoldoffCycles = 2'd2;
 
+  typedef struct packed {
+    logic  valid;
+    beat_t beat;
+    logic  index;
+  } fetch_t;
+
   typedef logic [TypeWidth-1:0] type_index_t;
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -95,6 +104,14 @@ module cph_host_ring
   logic        [             1:0] buf_count_q;
   logic        [             1:0] buf_aw_q;
   logic        [   BeatWidth-1:0] beat_q;
+  logic        [     BeatWidth:0] buf_fill_q    [   BufferDepth];
+  logic        [            15:0] buf_seq_q     [   BufferDepth];
+
+  // record copy, one beat read per cycle into the entry reserved at acceptance
+  logic                           copy_q;
+  beat_t                          copy_beat_q;
+  logic                           copy_index_q;
+  fetch_t                         fetch_q       [RecReadLatency];
 
   // response tracker
   type_index_t                    track_type_q  [MaxOutstanding];
@@ -121,19 +138,25 @@ module cph_host_ring
   logic              offer_drop;
   logic              offer_hold;
   type_index_t       offer_type;
+  logic              copy_last;
 
-  assign in_set      = set_active_q;
-  assign set_start   = rec_i.first && !rec_i.last;
-  assign need        = (rec_i.first && (rec_i.count != '0)) ? rec_i.count : 8'd1;
-  assign fits        = !size_small_q && ({{(IndexWidth - 8) {1'b0}}, need} <= free_q);
-  assign accept      = in_set ? (set_accept_q && running) : (running && fits);
-  assign decide      = !restart_q && (in_set || !running || (holdoff_q == '0));
-  assign rec_ready_o = decide && (!accept || (buf_count_q < 2'(BufferDepth)));
-  assign offer_fire  = rec_valid_i && rec_ready_o;
-  assign push        = offer_fire && accept;
-  assign offer_drop  = offer_fire && !accept;
-  assign offer_hold  = (in_set || rec_i.first) && !rec_i.last;
-  assign offer_type  = type_index(rec_i.data[0][3:0]);
+  assign in_set         = set_active_q;
+  assign set_start      = rec_meta_i.first && !rec_meta_i.last;
+  assign need           = (rec_meta_i.first && (rec_meta_i.count != '0)) ? rec_meta_i.count : 8'd1;
+  assign fits           = !size_small_q && ({{(IndexWidth - 8) {1'b0}}, need} <= free_q);
+  assign accept         = in_set ? (set_accept_q && running) : (running && fits);
+  assign decide         = !restart_q && !copy_q && (in_set || !running || (holdoff_q == '0));
+  assign offer_fire     = rec_valid_i && decide && (!accept || (buf_count_q < 2'(BufferDepth)));
+  assign push           = offer_fire && accept;
+  assign offer_drop     = offer_fire && !accept;
+  assign offer_hold     = (in_set || rec_meta_i.first) && !rec_meta_i.last;
+  assign offer_type     = type_index(rec_type_i);
+
+  // an accepted record is read from beat 0 in its decision cycle, a dropped one is taken unread
+  assign copy_last      = copy_q && (copy_beat_q == BeatWidth'(RecBeats - 1));
+  assign rec_rd_o.valid = push || copy_q;
+  assign rec_rd_o.beat  = copy_q ? copy_beat_q : '0;
+  assign rec_ready_o    = offer_drop || copy_last;
 
   // aw issue
   logic buf_tail;
@@ -149,15 +172,20 @@ module cph_host_ring
   assign aw_commit    = (!awvalid_q || awready_i) && (buf_aw_q < buf_count_q) &&
                         (outstanding_q < (TrackWidth + 1)'(MaxOutstanding)) && !stop_q;
 
-  // w stream, only for bursts whose address has been committed
-  assign wvalid_o = (buf_count_q != '0) && (buf_aw_q != '0);
-  assign wdata_o = buf_data_q[buf_head_q][beat_q];
-  assign wlast_o = (beat_q == BeatWidth'(RecBeats - 1));
-  assign wstrb_o = '1;
-  assign w_fire = wvalid_o && wready_i;
-  assign w_pop = w_fire && wlast_o;
-  assign discard = stop_q && (buf_count_q != '0) && (buf_aw_q == '0);
-  assign pop = w_pop || discard;
+  // w stream, only for bursts whose address has been committed and beats that have landed
+  fetch_t fetched;
+  logic   head_landed;
+
+  assign fetched     = fetch_q[RecReadLatency-1];
+  assign head_landed = buf_fill_q[buf_head_q] > {1'b0, beat_q};
+  assign wvalid_o    = (buf_count_q != '0) && (buf_aw_q != '0) && head_landed;
+  assign wdata_o     = buf_data_q[buf_head_q][beat_q];
+  assign wlast_o     = (beat_q == BeatWidth'(RecBeats - 1));
+  assign wstrb_o     = '1;
+  assign w_fire      = wvalid_o && wready_i;
+  assign w_pop       = w_fire && wlast_o;
+  assign discard     = stop_q && (buf_count_q != '0) && (buf_aw_q == '0);
+  assign pop         = w_pop || discard;
 
   // responses
   logic        b_fire;
@@ -166,6 +194,7 @@ module cph_host_ring
   logic        b_error;
   type_index_t b_type;
   logic        b_hold;
+  logic        copying;
   logic        idle;
 
   assign b_fire  = bvalid_i && bready_q;
@@ -174,7 +203,14 @@ module cph_host_ring
   assign b_hold  = track_hold_q[track_rd_q];
   assign b_drop  = b_fire && (stop_q || !b_ok);
   assign b_error = b_fire && !stop_q && !b_ok;
-  assign idle    = (buf_count_q == '0) && (outstanding_q == '0) && !awvalid_q;
+  assign idle    = (buf_count_q == '0) && (outstanding_q == '0) && !awvalid_q && !copying;
+
+  always_comb begin
+    copying = copy_q;
+    for (int k = 0; k < RecReadLatency; k++) begin
+      copying = copying || fetch_q[k].valid;
+    end
+  end
 
   // pointer steps
   index_t issue_next;
@@ -239,7 +275,7 @@ module cph_host_ring
         if (!in_set && set_start) begin
           set_active_q <= 1'b1;
           set_accept_q <= accept;
-        end else if (in_set && rec_i.last) begin
+        end else if (in_set && rec_meta_i.last) begin
           set_active_q <= 1'b0;
         end
         if (in_set && !accept) begin
@@ -308,20 +344,62 @@ module cph_host_ring
     end
   end
 
-  // record buffer
-  record_t record;
+  // record buffer, the sequence number goes into the header beat as it lands
+  logic [63:0] fetch_data;
 
   always_comb begin
-    record           = rec_i.data;
-    record[0][31:16] = seq_q;
+    fetch_data = rec_beat_i;
+    if (fetched.beat == '0) begin
+      fetch_data[31:16] = buf_seq_q[fetched.index];
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      buf_data_q[buf_tail] <= record;
       buf_addr_q[buf_tail] <= base_i[AxiAddrWidth-1:0] + (AxiAddrWidth'(issue_q) << RecordShift);
       buf_type_q[buf_tail] <= offer_type;
       buf_hold_q[buf_tail] <= offer_hold;
+      buf_seq_q[buf_tail]  <= seq_q;
+    end
+    if (fetched.valid) begin
+      buf_data_q[fetched.index][fetched.beat] <= fetch_data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q       <= 1'b0;
+      copy_beat_q  <= '0;
+      copy_index_q <= 1'b0;
+      for (int k = 0; k < RecReadLatency; k++) begin
+        fetch_q[k] <= '0;
+      end
+      for (int k = 0; k < BufferDepth; k++) begin
+        buf_fill_q[k] <= '0;
+      end
+    end else begin
+      if (push) begin
+        copy_q       <= 1'b1;
+        copy_beat_q  <= beat_t'(1);
+        copy_index_q <= buf_tail;
+      end else if (copy_q) begin
+        copy_q      <= !copy_last;
+        copy_beat_q <= copy_beat_q + 1'b1;
+      end
+
+      fetch_q[0].valid <= rec_rd_o.valid;
+      fetch_q[0].beat  <= rec_rd_o.beat;
+      fetch_q[0].index <= push ? buf_tail : copy_index_q;
+      for (int k = 1; k < RecReadLatency; k++) begin
+        fetch_q[k] <= fetch_q[k-1];
+      end
+
+      if (push) begin
+        buf_fill_q[buf_tail] <= '0;
+      end
+      if (fetched.valid) begin
+        buf_fill_q[fetched.index] <= buf_fill_q[fetched.index] + 1'b1;
+      end
     end
   end
 
@@ -428,12 +506,17 @@ module cph_host_ring
   `CPH_ASSERT(BeatZeroAtIdle, (buf_count_q == '0) |-> (beat_q == '0))
   `CPH_ASSERT(NoIssueStopped, aw_commit |-> !stop_q)
   `CPH_ASSERT(NoPushStopped, push |-> running)
+  `CPH_ASSERT(FetchOtherEntry, (push && fetched.valid) |-> (fetched.index != buf_tail))
+  for (genvar k = 0; k < BufferDepth; k++) begin : g_fill_check
+    `CPH_ASSERT(FillInRange, buf_fill_q[k] <= (BeatWidth + 1)'(RecBeats))
+  end
 
   // record stream
-  `CPH_ASSUME(SetOrdered, (rec_valid_i && set_active_q) |-> !rec_i.first)
-  `CPH_ASSUME(RecordTyped,
-              rec_valid_i |-> (rec_i.data[0][3:0] inside {RecDump, RecMeas, RecAcq, RecMark}))
+  `CPH_ASSUME(SetOrdered, (rec_valid_i && set_active_q && !copy_q) |-> !rec_meta_i.first)
+  `CPH_ASSUME(RecordTyped, rec_valid_i |-> (rec_type_i inside {RecDump, RecMeas, RecAcq, RecMark}))
+  `CPH_ASSUME(HeldWhileRead, copy_q |-> rec_valid_i && $stable(rec_meta_i) && $stable(rec_type_i))
   `CPH_ASSERT(SetWholeOrNothing, (push && in_set) |-> set_accept_q)
+  `CPH_ASSERT(ReadWhileCopy, copy_q |-> rec_rd_o.valid && !push)
   `CPH_ASSERT_KNOWN(AwValidKnown, awvalid_o)
   `CPH_ASSERT_KNOWN(WValidKnown, wvalid_o)
 

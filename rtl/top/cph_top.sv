@@ -101,14 +101,16 @@ module cph_top
   chan_status_t                   chan_status;
   logic         [NumChannels-1:0] rec_pending;
   chan_t                          rec_sel;
+  beat_rd_t                       rec_rd;
+  logic         [           63:0] rec_beat;
   logic                           rec_take;
-  mbox_entry_t                    rec_entry;
   logic         [ NumEngines-1:0] loop_dump_valid;
   slot_t        [ NumEngines-1:0] loop_dump_slot;
   logic         [NumChannels-1:0] loop_pending;
   chan_t                          loop_sel;
   logic                           loop_take;
-  mbox_entry_t                    loop_entry;
+  logic                           loop_ready;
+  mbox_loop_t                     loop_entry;
   snap_wr_t     [ NumEngines-1:0] snap;
   logic                           dump_lost;
 
@@ -128,6 +130,16 @@ module cph_top
   logic                           mark_valid;
   logic                           mark_ready;
   rec_stream_t                    mark_rec;
+  logic                           tic_beats_valid;
+  rec_meta_t                      tic_meta;
+  beat_rd_t                       tic_rd;
+  logic         [           63:0] tic_beat;
+  logic                           tic_beats_ready;
+  logic                           mark_beats_valid;
+  rec_meta_t                      mark_meta;
+  beat_rd_t                       mark_rd;
+  logic         [           63:0] mark_beat;
+  logic                           mark_beats_ready;
   logic                           tic_event;
   logic                           tic_skip;
   logic                           mark_event;
@@ -143,8 +155,10 @@ module cph_top
   acq_status_t                    acq_status;
   logic                           acq_done;
   logic                           acq_valid;
+  rec_meta_t                      acq_meta;
+  beat_rd_t                       acq_rd;
+  logic         [           63:0] acq_beat;
   logic                           acq_ready;
-  rec_stream_t                    acq_rec;
 
   cph_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -193,13 +207,15 @@ module cph_top
       .status_o         (chan_status),
       .rec_pending_o    (rec_pending),
       .rec_sel_i        (rec_sel),
+      .rec_rd_i         (rec_rd),
       .rec_take_i       (rec_take),
-      .rec_entry_o      (rec_entry),
+      .rec_beat_o       (rec_beat),
       .loop_dump_valid_o(loop_dump_valid),
       .loop_dump_slot_o (loop_dump_slot),
       .loop_pending_o   (loop_pending),
       .loop_sel_i       (loop_sel),
       .loop_take_i      (loop_take),
+      .loop_ready_o     (loop_ready),
       .loop_entry_o     (loop_entry),
       .snap_o           (snap),
       .dump_lost_o      (dump_lost)
@@ -214,6 +230,7 @@ module cph_top
         .rst_ni      (rst_n),
         .dump_valid_i(loop_dump_valid),
         .dump_slot_i (loop_dump_slot),
+        .take_ready_i(loop_ready),
         .take_sel_o  (loop_sel),
         .take_o      (loop_take),
         .entry_i     (loop_entry),
@@ -261,6 +278,32 @@ module cph_top
       .mark_lost_o  (mark_lost)
   );
 
+  cph_rec_beats u_tic_beats (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .valid_i(tic_valid),
+      .rec_i  (tic_rec),
+      .ready_o(tic_ready),
+      .valid_o(tic_beats_valid),
+      .meta_o (tic_meta),
+      .rd_i   (tic_rd),
+      .beat_o (tic_beat),
+      .ready_i(tic_beats_ready)
+  );
+
+  cph_rec_beats u_mark_beats (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .valid_i(mark_valid),
+      .rec_i  (mark_rec),
+      .ready_o(mark_ready),
+      .valid_o(mark_beats_valid),
+      .meta_o (mark_meta),
+      .rd_i   (mark_rd),
+      .beat_o (mark_beat),
+      .ready_i(mark_beats_ready)
+  );
+
   // acquisition
   if (EnableAcq) begin : g_acq
     cph_acq #(
@@ -275,14 +318,17 @@ module cph_top
         .status_o   (acq_status),
         .done_o     (acq_done),
         .rec_valid_o(acq_valid),
-        .rec_ready_i(acq_ready),
-        .rec_o      (acq_rec)
+        .rec_meta_o (acq_meta),
+        .rec_rd_i   (acq_rd),
+        .rec_beat_o (acq_beat),
+        .rec_ready_i(acq_ready)
     );
   end else begin : g_no_acq
     assign acq_status = '0;
     assign acq_done   = 1'b0;
     assign acq_valid  = 1'b0;
-    assign acq_rec    = '0;
+    assign acq_meta   = '0;
+    assign acq_beat   = '0;
   end
 
   cph_host #(
@@ -334,8 +380,9 @@ module cph_top
       .status_i        (chan_status),
       .rec_pending_i   (rec_pending),
       .rec_sel_o       (rec_sel),
+      .rec_rd_o        (rec_rd),
+      .rec_beat_i      (rec_beat),
       .rec_take_o      (rec_take),
-      .rec_entry_i     (rec_entry),
       .dump_lost_i     (dump_lost),
       .loop_cfg_valid_o(loop_cfg_valid),
       .loop_cfg_chan_o (loop_cfg_chan),
@@ -344,12 +391,15 @@ module cph_top
       .tic_cmd_o       (tic_cmd),
       .tic_enable_o    (tic_enable),
       .tic_cfg_o       (tic_cfg),
-      .tic_valid_i     (tic_valid),
-      .tic_ready_o     (tic_ready),
-      .tic_rec_i       (tic_rec),
-      .mark_valid_i    (mark_valid),
-      .mark_ready_o    (mark_ready),
-      .mark_rec_i      (mark_rec),
+      .tic_valid_i     (tic_beats_valid),
+      .tic_meta_i      (tic_meta),
+      .tic_rd_o        (tic_rd),
+      .tic_beat_i      (tic_beat),
+      .tic_ready_o     (tic_beats_ready),
+      .mark_valid_i    (mark_beats_valid),
+      .mark_rd_o       (mark_rd),
+      .mark_beat_i     (mark_beat),
+      .mark_ready_o    (mark_beats_ready),
       .tic_event_i     (tic_event),
       .tic_skip_i      (tic_skip),
       .mark_event_i    (mark_event),
@@ -363,8 +413,9 @@ module cph_top
       .acq_status_i    (acq_status),
       .acq_done_i      (acq_done),
       .acq_valid_i     (acq_valid),
+      .acq_rd_o        (acq_rd),
+      .acq_beat_i      (acq_beat),
       .acq_ready_o     (acq_ready),
-      .acq_rec_i       (acq_rec),
       .rx_time_i       (bus.rx_time),
       .overrun_i       (overrun),
       .agc_window_o    (agc_window),
@@ -379,6 +430,10 @@ module cph_top
   // read channels unused
   logic unused_read;
   assign unused_read = ^{arready_i, rid_i, rdata_i, rresp_i, rlast_i, rvalid_i, loop_pending};
+
+  // time-mark and acquisition records are single, so the host takes no meta from their sources
+  logic unused_meta;
+  assign unused_meta = ^{mark_meta, acq_meta};
 
   assign arid_o    = '0;
   assign araddr_o  = '0;

@@ -25,6 +25,7 @@ VERILOG_SOURCES = $(RTL_DIR)/pkg/cph_pkg.sv \
                   $(RTL_DIR)/host/cph_host_arb.sv \
                   $(RTL_DIR)/host/cph_host_ring.sv \
                   $(RTL_DIR)/host/cph_host.sv \
+                  $(CURDIR)/tb_beat_source.sv \
                   $(CURDIR)/tb_host.sv
 
 COMPILE_ARGS += --assert -I$(RTL_DIR)/common -Wno-fatal -Wno-WIDTH -Wno-VARHIDDEN

@@ -175,9 +175,38 @@ module tb_host
     end
   end
 
-  // mailbox stand-in: a take and a dump of one entry in a cycle give the old entry to the take
-  mbox_entry_t mailbox_q[NumChannels];
-  logic [NumChannels-1:0] pending_q;
+  // Mailbox stand-in. The record is copied at its first beat read, which the test sees as the take,
+  // so a dump in that cycle or during the read leaves the copy alone. A take without a read is a
+  // dropped record. A dump during the read keeps the flag set after the record is taken.
+  mbox_entry_t                            mailbox_q    [NumChannels];
+  logic        [   NumChannels-1:0]       pending_q;
+  beat_rd_t                               dump_rd;
+  logic        [              63:0]       dump_beat;
+  logic                                   dump_ready;
+  logic                                   claim_q;
+  logic                                   claim_dump_q;
+  record_t                                claim_rec_q;
+  record_t                                dump_rec;
+  logic        [RecReadLatency-1:0][63:0] dump_beat_q;
+
+  function automatic record_t record_of(mbox_entry_t entry, chan_t chan);
+    record_t  rec;
+    rec_hdr_t hdr;
+    hdr       = '0;
+    hdr.word  = entry.hdr.epoch;
+    hdr.flags = entry.hdr.flags;
+    hdr.chan  = chan;
+    hdr.rtype = RecDump;
+    rec[0]    = hdr;
+    rec[1]    = entry.hdr.rx_time;
+    for (int k = 0; k < NumSums; k++) begin
+      rec[2+k] = entry.sums[k];
+    end
+    return rec;
+  endfunction
+
+  assign dump_rec = claim_q ? claim_rec_q : record_of(mailbox_q[rec_sel], rec_sel);
+  assign rec_take = !claim_q && (dump_rd.valid || dump_ready);
 
   always_ff @(posedge clk) begin
     if (dump_valid) begin
@@ -187,26 +216,88 @@ module tb_host
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
+      pending_q    <= '0;
+      claim_q      <= 1'b0;
+      claim_dump_q <= 1'b0;
+      dump_beat_q  <= '0;
     end else begin
-      if (rec_take) begin
+      if (dump_rd.valid && !claim_q && !dump_ready) begin
+        claim_q      <= 1'b1;
+        claim_dump_q <= 1'b0;
+        claim_rec_q  <= dump_rec;
+      end else if (dump_ready) begin
+        claim_q <= 1'b0;
+      end
+      if (dump_valid && (claim_q || dump_rd.valid) && dump_chan == rec_sel && !dump_ready) begin
+        claim_dump_q <= 1'b1;
+      end
+      if (dump_ready && !(claim_q && claim_dump_q)) begin
         pending_q[rec_sel] <= 1'b0;
       end
       if (dump_valid) begin
         pending_q[dump_chan] <= 1'b1;
       end
+      if (dump_rd.valid) begin
+        dump_beat_q[0] <= dump_rec[dump_rd.beat];
+      end
+      for (int k = 1; k < RecReadLatency; k++) begin
+        dump_beat_q[k] <= dump_beat_q[k-1];
+      end
     end
   end
 
   assign rec_pending = pending_q;
+  assign dump_beat   = dump_beat_q[RecReadLatency-1];
 
-  chan_cmd_t   host_cmd;
-  loop_cfg_t   host_loop_cfg;
-  tic_cfg_t    host_tic_cfg;
-  acq_cfg_t    host_acq_cfg;
-  mbox_entry_t rec_entry;
+  // record sources
+  rec_meta_t        tic_meta;
+  rec_meta_t        mark_meta;
+  rec_meta_t        acq_meta;
+  beat_rd_t         tic_rd;
+  beat_rd_t         mark_rd;
+  beat_rd_t         acq_rd;
+  logic      [63:0] tic_beat;
+  logic      [63:0] mark_beat;
+  logic      [63:0] acq_beat;
 
-  assign rec_entry = mailbox_q[rec_sel];
+  tb_beat_source u_tic_source (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tic_valid),
+      .rec  (rec_stream_t'(tic_rec)),
+      .rd   (tic_rd),
+      .meta (tic_meta),
+      .beat (tic_beat)
+  );
+
+  tb_beat_source u_mark_source (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(mark_valid),
+      .rec  (rec_stream_t'(mark_rec)),
+      .rd   (mark_rd),
+      .meta (mark_meta),
+      .beat (mark_beat)
+  );
+
+  tb_beat_source u_acq_source (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(acq_valid),
+      .rec  (rec_stream_t'(acq_rec)),
+      .rd   (acq_rd),
+      .meta (acq_meta),
+      .beat (acq_beat)
+  );
+
+  // the host takes single records from the mark and acquisition sources
+  logic unused_meta;
+  assign unused_meta = ^{mark_meta, acq_meta};
+
+  chan_cmd_t host_cmd;
+  loop_cfg_t host_loop_cfg;
+  tic_cfg_t  host_tic_cfg;
+  acq_cfg_t  host_acq_cfg;
 
   cph_host #(
       .NumEngines  (NumEngines),
@@ -257,8 +348,9 @@ module tb_host
       .status_i        (status_q),
       .rec_pending_i   (pending_q),
       .rec_sel_o       (rec_sel),
-      .rec_take_o      (rec_take),
-      .rec_entry_i     (rec_entry),
+      .rec_rd_o        (dump_rd),
+      .rec_beat_i      (dump_beat),
+      .rec_take_o      (dump_ready),
       .dump_lost_i     (dump_lost),
       .loop_cfg_valid_o(loop_cfg_valid),
       .loop_cfg_chan_o (loop_cfg_chan),
@@ -268,11 +360,14 @@ module tb_host
       .tic_enable_o    (tic_enable),
       .tic_cfg_o       (host_tic_cfg),
       .tic_valid_i     (tic_valid),
+      .tic_meta_i      (tic_meta),
+      .tic_rd_o        (tic_rd),
+      .tic_beat_i      (tic_beat),
       .tic_ready_o     (tic_ready),
-      .tic_rec_i       (rec_stream_t'(tic_rec)),
       .mark_valid_i    (mark_valid),
+      .mark_rd_o       (mark_rd),
+      .mark_beat_i     (mark_beat),
       .mark_ready_o    (mark_ready),
-      .mark_rec_i      (rec_stream_t'(mark_rec)),
       .tic_event_i     (tic_event),
       .tic_skip_i      (tic_skip),
       .mark_event_i    (mark_event),
@@ -286,8 +381,9 @@ module tb_host
       .acq_status_i    (acq_status_t'(acq_status)),
       .acq_done_i      (acq_done),
       .acq_valid_i     (acq_valid),
+      .acq_rd_o        (acq_rd),
+      .acq_beat_i      (acq_beat),
       .acq_ready_o     (acq_ready),
-      .acq_rec_i       (rec_stream_t'(acq_rec)),
       .rx_time_i       (rx_time),
       .overrun_i       (overrun),
       .agc_window_o    (agc_window),

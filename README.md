@@ -74,12 +74,12 @@ is listed under known issues, including a gate-level test with no recorded pass.
 
 | item | requirement | measured | measured by |
 |---|---|---|---|
-| TIC record set in memory | 37 records within 500 cycles of the TIC strobe | 318 cycles | `make test`, `dv/top` test_tic_all_channels |
+| TIC record set in memory | 37 records within 500 cycles of the TIC strobe | 319 cycles | `make test`, `dv/top` test_tic_all_channels |
 | PLL phase jitter, 35 to 50 dB-Hz (PLL 15 Hz, 1 ms) | within 15% of theory | within 6.8% for C/A and L5, no cycle slip | `make test`, `dv/unit/loop` test_jitter_ca, test_jitter_l5 |
 | DLL code jitter, 35 to 50 dB-Hz (DLL 1 Hz, 1 chip) | within 15% of theory | within 14.9% (C/A at 44 dB-Hz), all other points within 9.1% | same tests |
-| 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,600 cycles | `make test`, `dv/unit/loop` test_jitter_ca |
+| 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,633 cycles, with the mailbox port held by record reads in random bursts | `make test`, `dv/unit/loop` test_jitter_ca |
 | coherent lengths of 5 and 20 ms (C/A) and 10 and 20 ms (L5) at 40 dB-Hz | lock held without a slip over 200 long dumps | no slip, jitter within 8.7% of theory at the programmed bandwidth; 20 ms C/A also closed-loop at the top level | `make test`, `dv/unit/loop` test_coherent_*, `dv/track` test_long_coherent_ca |
-| search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
+| search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,390 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
 | detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
 | synthesis, default build | 360 MHz at the slow corner | 818,578 cells, 126,467 µm², worst setup slack +398.6 ps at the slow corner (+927.2 ps after `repair_design`) and +1,457.1 ps at the fast corner, before placement | `make synth` |
@@ -129,7 +129,7 @@ delays of 30% of the period (maximum) and 2% (minimum) on every port.
 
 | issue | reason |
 |---|---|
-| `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | an engine of `cph_corr` is about 98,600 cells, `cph_loop` 72,800 and `cph_meas` 52,700, past what routes in a session (about 30,000 cells an hour and 18 GB for 60,000 cells); `cph_host` (22,700 cells) has 5,337 port bits, more pins than the perimeter of its core takes at the flow's pitch |
+| `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | an engine of `cph_corr` is about 98,600 cells, `cph_loop` 72,800 and `cph_meas` 52,700, past what routes in a session (about 30,000 cells an hour and 18 GB for 60,000 cells); `cph_host` (22,700 cells) has 3,431 port bits, more pins than the perimeter of its core takes at the flow's pitch, of which 1,152 are the loop status of every channel and 907 the staging outputs of the commands, loops, TIC and acquisition |
 | `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | its first run failed with unknown bits in the first dump's sums; a waveform showed the netlist clearing a sum as `~a & a` of accumulator flops that have no reset and were never written, which Icarus keeps unknown; the test now gives flops without reset random values before reset, as the RTL tests do, and a run shortened to the first dump then matched the model bit for bit (31 minutes), but no full run (about an hour) finished with a recorded result before this release |
 | `cph_code` and `cph_fe` were laid out before the 30 ps hold margin was added to `syn/config.mk` | both passed hold without it; `cph_acq` needed it and was laid out again with it |
 | `cph_corr` holds its per-slot state and mailbox in flops, about 98,600 cells per engine and half of the block | each array stays under the 4,096-bit flop limit, but state that is read one slot per cycle belongs in a register file (the platform's 1R1W `fakeregfile` macros), which would cut the engine by more than half; not changed in this release |
