@@ -1,0 +1,535 @@
+`include "cph_assert.svh"
+
+module cph_aj_notch_datapath
+  import cph_aj_pkg::*;
+#(
+    parameter int unsigned TagWidth = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                          valid_i,
+    input logic           [TagWidth-1:0] tag_i,
+    input logic                          active_i,
+    input notch_out_t                    in_i,
+    input section_state_t                state_i,
+    input band_cfg_t                     cfg_i,
+
+    output logic                     hist_valid_o,
+    output logic      [TagWidth-1:0] hist_tag_o,
+    output zero_t                    zero_o,
+    output notch_iq_t                u1_o,
+    output notch_iq_t                u2_o,
+    output notch_iq_t                v1_o,
+
+    output logic                           out_valid_o,
+    output logic       [     TagWidth-1:0] out_tag_o,
+    output notch_out_t                     out_o,
+    output logic       [EnvelopeWidth-1:0] ain_o,
+
+    output logic                     aout_valid_o,
+    output logic [     TagWidth-1:0] aout_tag_o,
+    output logic [EnvelopeWidth-1:0] aout_o,
+
+    output logic                  engage_valid_o,
+    output logic [  TagWidth-1:0] engage_tag_o,
+    output logic                  en_o,
+    output logic [DwellWidth-1:0] dwell_o,
+    output logic                  engage_o,
+    output logic                  release_o
+);
+
+  localparam int unsigned Stages = 8;
+
+  // products and sums
+  localparam int unsigned CoefFrac = 16;
+  localparam int unsigned CoefRound = ZeroFrac - CoefFrac;
+  localparam int unsigned FilterProductWidth = ZeroProductWidth + NotchWidth;
+  localparam int unsigned FilterSumWidth = FilterProductWidth + 1;
+  localparam int unsigned RoundSumWidth = FilterSumWidth + 1;
+  localparam int unsigned FilterRound = CoefFrac;
+  localparam int unsigned PoleWidth = RoundSumWidth - FilterRound;
+  localparam int unsigned DiffWidth = NotchWidth + 1;
+  localparam int unsigned OutSumWidth = PoleWidth + 1;
+  localparam int unsigned GradientProductWidth = 2 * NotchWidth;
+  localparam int unsigned GradientWidth = GradientProductWidth + 1;
+
+  // zero step
+  localparam int unsigned StepScale = 24;
+  localparam int unsigned StepWideWidth = GradientWidth + StepScale;
+  localparam int unsigned StepWidth = ZeroWidth + 1;
+  localparam int unsigned StepShiftWidth = 6;
+  localparam int unsigned LeadLsb = 12;
+  localparam int unsigned LeadWidth = EnvelopeWidth - LeadLsb;
+
+  // envelopes and ratios
+  localparam int unsigned ShiftWidth = 4;
+  localparam int unsigned MaxPoleShift = 12;
+  localparam int unsigned EnvScale = 12;
+  localparam int unsigned EnvSumWidth = EnvelopeWidth + (1 << ShiftWidth);
+  localparam int unsigned RatioWidth = 8;
+  localparam int unsigned RatioFrac = 4;
+  localparam int unsigned LevelWidth = EnvelopeWidth + RatioWidth;
+
+  localparam logic signed [RoundSumWidth-1:0] FilterHalf = RoundSumWidth'(1 << (FilterRound - 1));
+  localparam logic signed [NotchWidth-1:0] SampleMax = {1'b0, {(NotchWidth - 1) {1'b1}}};
+  localparam logic signed [NotchWidth-1:0] SampleMin = {1'b1, {(NotchWidth - 1) {1'b0}}};
+  localparam logic signed [StepWidth-1:0] StepMax = {1'b0, {(StepWidth - 1) {1'b1}}};
+
+  typedef struct packed {
+    logic signed [ZeroProductWidth-1:0] i;
+    logic signed [ZeroProductWidth-1:0] q;
+  } coef_t;
+
+  typedef struct packed {
+    logic signed [FilterProductWidth-1:0] ii;
+    logic signed [FilterProductWidth-1:0] qq;
+    logic signed [FilterProductWidth-1:0] iq;
+    logic signed [FilterProductWidth-1:0] qi;
+  } filter_products_t;
+
+  typedef struct packed {
+    logic signed [GradientProductWidth-1:0] ii;
+    logic signed [GradientProductWidth-1:0] qq;
+    logic signed [GradientProductWidth-1:0] iq;
+    logic signed [GradientProductWidth-1:0] qi;
+  } gradient_products_t;
+
+  typedef struct packed {
+    logic signed [FilterSumWidth-1:0] i;
+    logic signed [FilterSumWidth-1:0] q;
+  } filter_sum_t;
+
+  typedef struct packed {
+    logic signed [GradientWidth-1:0] i;
+    logic signed [GradientWidth-1:0] q;
+  } gradient_t;
+
+  typedef struct packed {
+    logic signed [DiffWidth-1:0] i;
+    logic signed [DiffWidth-1:0] q;
+  } diff_t;
+
+  typedef struct packed {
+    logic signed [PoleWidth-1:0] i;
+    logic signed [PoleWidth-1:0] q;
+  } pole_t;
+
+  typedef struct packed {
+    logic signed [StepWidth-1:0] i;
+    logic signed [StepWidth-1:0] q;
+  } step_t;
+
+  typedef struct packed {
+    logic [NotchWidth-1:0] i;
+    logic [NotchWidth-1:0] q;
+  } magnitude_t;
+
+  typedef struct packed {
+    logic [TagWidth-1:0]       tag;
+    logic                      active;
+    notch_out_t                in;
+    section_state_t            state;
+    logic [ShiftWidth-1:0]     pole_shift;
+    logic [ShiftWidth-1:0]     mu_shift;
+    logic [ShiftWidth-1:0]     pow_shift;
+    logic [RatioWidth-1:0]     engage_ratio;
+    logic [RatioWidth-1:0]     release_ratio;
+    logic [DwellWidth-1:0]     min_dwell;
+    coef_t                     coef;
+    filter_products_t          pu_products;
+    filter_products_t          pv_products;
+    gradient_products_t        g_products;
+    logic [StepShiftWidth-1:0] step_shift;
+    logic                      dwell_done;
+    logic [DwellWidth-1:0]     dwell_next;
+    notch_iq_t                 pred;
+    filter_sum_t               pv;
+    gradient_t                 g;
+    notch_iq_t                 u;
+    diff_t                     w;
+    pole_t                     pole;
+    magnitude_t                u_magnitude;
+    step_t                     step;
+    notch_iq_t                 v;
+    magnitude_t                v_magnitude;
+    logic [NotchWidth-1:0]     u_envelope;
+    logic [EnvSumWidth-1:0]    ain_weighted;
+    logic [NotchWidth-1:0]     v_envelope;
+    logic [EnvSumWidth-1:0]    aout_weighted;
+    logic [EnvelopeWidth-1:0]  ain_next;
+    logic [EnvelopeWidth-1:0]  aout_next;
+    logic [LevelWidth-1:0]     engage_level;
+    logic [LevelWidth-1:0]     release_level;
+  } visit_t;
+
+  // rounding and saturation
+
+  function automatic logic signed [ZeroProductWidth-1:0] round_coef(
+      logic signed [ZeroWidth-1:0] value);
+    logic signed [ZeroWidth-CoefRound:0] rounded;
+    rounded = (ZeroWidth - CoefRound + 1)'(value >>> CoefRound) +
+        $signed((ZeroWidth - CoefRound + 1)'(value[CoefRound-1]));
+    if (rounded[ZeroWidth-CoefRound] == rounded[ZeroWidth-CoefRound-1]) begin
+      return rounded[ZeroProductWidth-1:0];
+    end
+    return {rounded[ZeroWidth-CoefRound], {(ZeroProductWidth - 1) {!rounded[ZeroWidth-CoefRound]}}};
+  endfunction
+
+  function automatic logic signed [NotchWidth-1:0] saturate_sample(
+      logic signed [OutSumWidth-1:0] value);
+    if (value[OutSumWidth-1:NotchWidth-1] == '0 || value[OutSumWidth-1:NotchWidth-1] == '1) begin
+      return value[NotchWidth-1:0];
+    end
+    return value[OutSumWidth-1] ? SampleMin : SampleMax;
+  endfunction
+
+  function automatic logic [NotchWidth-1:0] saturate_magnitude(logic signed [OutSumWidth-1:0] value,
+                                                               logic [NotchWidth-1:0] negated);
+    if (value[OutSumWidth-1:NotchWidth-1] == '0) begin
+      return value[NotchWidth-1:0];
+    end else if (value[OutSumWidth-1:NotchWidth-1] == '1) begin
+      return negated;
+    end
+    return value[OutSumWidth-1] ? NotchWidth'(SampleMin) : NotchWidth'(SampleMax);
+  endfunction
+
+  function automatic logic signed [StepWidth-1:0] saturate_step(
+      logic signed [StepWideWidth-1:0] value);
+    if (value[StepWideWidth-1:StepWidth-1] == '0 || value[StepWideWidth-1:StepWidth-1] == '1) begin
+      return value[StepWidth-1:0];
+    end
+    return {value[StepWideWidth-1], {(StepWidth - 1) {!value[StepWideWidth-1]}}};
+  endfunction
+
+  function automatic logic signed [ZeroWidth-1:0] saturate_zero(logic signed [StepWidth-1:0] value);
+    if (value[StepWidth-1] == value[StepWidth-2]) begin
+      return value[ZeroWidth-1:0];
+    end
+    return {value[StepWidth-1], {(ZeroWidth - 1) {!value[StepWidth-1]}}};
+  endfunction
+
+  function automatic logic [NotchWidth-1:0] magnitude(logic signed [NotchWidth-1:0] value);
+    return value[NotchWidth-1] ? NotchWidth'(-value) : value;
+  endfunction
+
+  function automatic logic [NotchWidth-1:0] envelope(magnitude_t value);
+    logic [NotchWidth-1:0] i_larger;
+    logic [NotchWidth-1:0] q_larger;
+    i_larger = value.i + (value.q >> 1);
+    q_larger = value.q + (value.i >> 1);
+    return (value.i >= value.q) ? i_larger : q_larger;
+  endfunction
+
+  function automatic logic [ShiftWidth-1:0] leading_one(logic [LeadWidth-1:0] value);
+    logic [ShiftWidth-1:0] index;
+    index = '0;
+    for (int b = 0; b < LeadWidth; b++) begin
+      if (value[b]) begin
+        index = ShiftWidth'(b);
+      end
+    end
+    return index;
+  endfunction
+
+  // pipeline registers; only the valid bits are reset
+  // every stage register carries the whole visit, and synthesis trims the fields no later stage reads
+  logic   [Stages:1] valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  visit_t            s1_q;
+  visit_t            s2_q;
+  visit_t            s3_q;
+  visit_t            s4_q;
+  visit_t            s5_q;
+  visit_t            s6_q;
+  visit_t            s7_q;
+  visit_t            s8_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  visit_t            s0_d;
+  visit_t            s1_d;
+  visit_t            s2_d;
+  visit_t            s3_d;
+  visit_t            s4_d;
+  visit_t            s5_d;
+  visit_t            s6_d;
+  visit_t            s7_d;
+
+  // S0: visit, clamped shifts and the rounded zero
+  always_comb begin
+    s0_d               = '0;
+    s0_d.tag           = tag_i;
+    s0_d.active        = active_i;
+    s0_d.in            = in_i;
+    s0_d.state         = state_i;
+    s0_d.pow_shift     = cfg_i.pow_shift;
+    s0_d.engage_ratio  = cfg_i.engage_ratio;
+    s0_d.release_ratio = cfg_i.release_ratio;
+    s0_d.min_dwell     = cfg_i.min_dwell;
+
+    s0_d.pole_shift    = cfg_i.pole_shift;
+    if (cfg_i.pole_shift == '0) begin
+      s0_d.pole_shift = ShiftWidth'(1);
+    end else if (cfg_i.pole_shift > ShiftWidth'(MaxPoleShift)) begin
+      s0_d.pole_shift = ShiftWidth'(MaxPoleShift);
+    end
+    s0_d.mu_shift = (cfg_i.mu_shift == '0) ? ShiftWidth'(1) : cfg_i.mu_shift;
+
+    s0_d.coef.i   = round_coef(state_i.z.i);
+    s0_d.coef.q   = round_coef(state_i.z.q);
+  end
+
+  // S1: the twelve products, step shift and dwell
+  always_comb begin
+    s1_d = s1_q;
+
+    s1_d.pu_products.ii = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.state.u1.i);
+    s1_d.pu_products.qq = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.state.u1.q);
+    s1_d.pu_products.iq = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.state.u1.q);
+    s1_d.pu_products.qi = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.state.u1.i);
+
+    s1_d.pv_products.ii = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.state.v1.i);
+    s1_d.pv_products.qq = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.state.v1.q);
+    s1_d.pv_products.iq = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.state.v1.q);
+    s1_d.pv_products.qi = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.state.v1.i);
+
+    s1_d.g_products.ii = GradientProductWidth'(s1_q.state.v1.i) *
+        GradientProductWidth'(s1_q.state.u2.i);
+    s1_d.g_products.qq = GradientProductWidth'(s1_q.state.v1.q) *
+        GradientProductWidth'(s1_q.state.u2.q);
+    s1_d.g_products.iq = GradientProductWidth'(s1_q.state.v1.i) *
+        GradientProductWidth'(s1_q.state.u2.q);
+    s1_d.g_products.qi = GradientProductWidth'(s1_q.state.v1.q) *
+        GradientProductWidth'(s1_q.state.u2.i);
+
+    // the rounding shift 2 L + mu_shift, less one for the shifter in S3
+    s1_d.step_shift = StepShiftWidth'({leading_one(s1_q.state.ain[EnvelopeWidth-1:LeadLsb]),
+                                       1'b0}) + StepShiftWidth'(s1_q.mu_shift) - StepShiftWidth'(1);
+
+    s1_d.dwell_done = s1_q.state.dwell >= s1_q.min_dwell;
+    s1_d.dwell_next = (&s1_q.state.dwell) ? s1_q.state.dwell : s1_q.state.dwell + 1'b1;
+  end
+
+  // S2: complex sums, prediction
+  logic signed [RoundSumWidth-1:0] pred_i;
+  logic signed [RoundSumWidth-1:0] pred_q;
+
+  always_comb begin
+    s2_d = s2_q;
+
+    pred_i = RoundSumWidth'(s2_q.pu_products.ii) - RoundSumWidth'(s2_q.pu_products.qq) + FilterHalf;
+    pred_q = RoundSumWidth'(s2_q.pu_products.iq) + RoundSumWidth'(s2_q.pu_products.qi) + FilterHalf;
+    s2_d.pred.i = saturate_sample(OutSumWidth'(pred_i >>> FilterRound));
+    s2_d.pred.q = saturate_sample(OutSumWidth'(pred_q >>> FilterRound));
+
+    s2_d.pv.i = FilterSumWidth'(s2_q.pv_products.ii) - FilterSumWidth'(s2_q.pv_products.qq);
+    s2_d.pv.q = FilterSumWidth'(s2_q.pv_products.iq) + FilterSumWidth'(s2_q.pv_products.qi);
+
+    s2_d.g.i = GradientWidth'(s2_q.g_products.ii) + GradientWidth'(s2_q.g_products.qq);
+    s2_d.g.q = GradientWidth'(s2_q.g_products.qi) - GradientWidth'(s2_q.g_products.iq);
+  end
+
+  // S3: input or prediction, pole feedback, zero step
+  logic signed [RoundSumWidth-1:0] pole_i;
+  logic signed [RoundSumWidth-1:0] pole_q;
+
+  always_comb begin
+    s3_d = s3_q;
+
+    if (s3_q.in.blank) begin
+      s3_d.u   = s3_q.pred;
+      s3_d.w.i = '0;
+      s3_d.w.q = '0;
+    end else begin
+      s3_d.u   = s3_q.in.sample;
+      s3_d.w.i = DiffWidth'(s3_q.in.sample.i) - DiffWidth'(s3_q.pred.i);
+      s3_d.w.q = DiffWidth'(s3_q.in.sample.q) - DiffWidth'(s3_q.pred.q);
+    end
+    s3_d.u_magnitude.i = magnitude(s3_d.u.i);
+    s3_d.u_magnitude.q = magnitude(s3_d.u.q);
+
+    pole_i = RoundSumWidth'(s3_q.pv.i) - RoundSumWidth'(s3_q.pv.i >>> s3_q.pole_shift) + FilterHalf;
+    pole_q = RoundSumWidth'(s3_q.pv.q) - RoundSumWidth'(s3_q.pv.q >>> s3_q.pole_shift) + FilterHalf;
+    s3_d.pole.i = PoleWidth'(pole_i >>> FilterRound);
+    s3_d.pole.q = PoleWidth'(pole_q >>> FilterRound);
+
+    // (g << 24) >>> (s - 1), saturated so that one more halving with rounding fits the zero
+    s3_d.step.i = saturate_step($signed({s3_q.g.i, StepScale'(0)}) >>> s3_q.step_shift);
+    s3_d.step.q = saturate_step($signed({s3_q.g.q, StepScale'(0)}) >>> s3_q.step_shift);
+  end
+
+  // S4: filter output and its magnitude, zero update, input envelope
+  logic signed [OutSumWidth-1:0] v_sum_i;
+  logic signed [OutSumWidth-1:0] v_sum_q;
+  logic        [ NotchWidth-1:0] v_neg_i;
+  logic        [ NotchWidth-1:0] v_neg_q;
+  logic signed [  StepWidth-1:0] zero_sum_i;
+  logic signed [  StepWidth-1:0] zero_sum_q;
+
+  always_comb begin
+    s4_d = s4_q;
+
+    v_sum_i = OutSumWidth'(s4_q.w.i) + OutSumWidth'(s4_q.pole.i);
+    v_sum_q = OutSumWidth'(s4_q.w.q) + OutSumWidth'(s4_q.pole.q);
+    v_neg_i = NotchWidth'(-OutSumWidth'(s4_q.w.i) - OutSumWidth'(s4_q.pole.i));
+    v_neg_q = NotchWidth'(-OutSumWidth'(s4_q.w.q) - OutSumWidth'(s4_q.pole.q));
+    s4_d.v.i = saturate_sample(v_sum_i);
+    s4_d.v.q = saturate_sample(v_sum_q);
+    s4_d.v_magnitude.i = saturate_magnitude(v_sum_i, v_neg_i);
+    s4_d.v_magnitude.q = saturate_magnitude(v_sum_q, v_neg_q);
+
+    // rnd of the step by one more bit is a carry into the add, except at the top of the range
+    zero_sum_i = StepWidth'(s4_q.state.z.i) + (s4_q.step.i >>> 1) +
+        $signed(StepWidth'(s4_q.step.i[0] && s4_q.step.i != StepMax));
+    zero_sum_q = StepWidth'(s4_q.state.z.q) + (s4_q.step.q >>> 1) +
+        $signed(StepWidth'(s4_q.step.q[0] && s4_q.step.q != StepMax));
+    if (!s4_q.in.blank) begin
+      s4_d.state.z.i = saturate_zero(zero_sum_i);
+      s4_d.state.z.q = saturate_zero(zero_sum_q);
+    end
+
+    s4_d.u_envelope = envelope(s4_q.u_magnitude);
+    s4_d.ain_weighted = (EnvSumWidth'(s4_q.state.ain) << s4_q.pow_shift) -
+        EnvSumWidth'(s4_q.state.ain);
+
+    if (!s4_q.active) begin
+      s4_d.state.z = '0;
+      s4_d.u       = '0;
+      s4_d.v       = '0;
+    end
+  end
+
+  // S5: section output, input envelope update, output envelope
+  notch_iq_t                   section_out;
+  logic      [EnvSumWidth-1:0] ain_sum;
+
+  always_comb begin
+    s5_d = s5_q;
+
+    if (!s5_q.active) begin
+      section_out = s5_q.in.sample;
+    end else begin
+      section_out = s5_q.state.en ? s5_q.v : s5_q.u;
+    end
+
+    ain_sum = EnvSumWidth'({s5_q.u_envelope, EnvScale'(0)}) + s5_q.ain_weighted;
+    s5_d.ain_next = s5_q.state.ain;
+    if (!s5_q.active) begin
+      s5_d.ain_next = '0;
+    end else if (!s5_q.in.blank) begin
+      s5_d.ain_next = EnvelopeWidth'(ain_sum >> s5_q.pow_shift);
+    end
+
+    s5_d.v_envelope = envelope(s5_q.v_magnitude);
+    s5_d.aout_weighted = (EnvSumWidth'(s5_q.state.aout) << s5_q.pow_shift) -
+        EnvSumWidth'(s5_q.state.aout);
+  end
+
+  // S6: output envelope update
+  logic [EnvSumWidth-1:0] aout_sum;
+
+  always_comb begin
+    s6_d = s6_q;
+
+    aout_sum = EnvSumWidth'({s6_q.v_envelope, EnvScale'(0)}) + s6_q.aout_weighted;
+    s6_d.aout_next = s6_q.state.aout;
+    if (!s6_q.active) begin
+      s6_d.aout_next = '0;
+    end else if (!s6_q.in.blank) begin
+      s6_d.aout_next = EnvelopeWidth'(aout_sum >> s6_q.pow_shift);
+    end
+  end
+
+  // S7: ratio products
+  always_comb begin
+    s7_d = s7_q;
+    s7_d.engage_level = LevelWidth'(s7_q.aout_next) * LevelWidth'(s7_q.engage_ratio);
+    s7_d.release_level = LevelWidth'(s7_q.aout_next) * LevelWidth'(s7_q.release_ratio);
+  end
+
+  // S8: engage and release
+  logic [LevelWidth-1:0] input_level;
+  logic                  on;
+  logic                  off;
+  logic                  decide;
+
+  assign input_level = LevelWidth'({s8_q.ain_next, RatioFrac'(0)});
+  assign on          = input_level > s8_q.engage_level;
+  assign off         = input_level < s8_q.release_level;
+  assign decide      = s8_q.active && !s8_q.in.blank && s8_q.dwell_done;
+  assign engage_o    = valid_q[8] && decide && !s8_q.state.en && on;
+  assign release_o   = valid_q[8] && decide && s8_q.state.en && off;
+
+  always_comb begin
+    en_o    = s8_q.state.en;
+    dwell_o = s8_q.state.dwell;
+    if (!s8_q.active) begin
+      en_o    = 1'b0;
+      dwell_o = '0;
+    end else if (!s8_q.in.blank) begin
+      if (engage_o || release_o) begin
+        en_o    = engage_o;
+        dwell_o = '0;
+      end else begin
+        dwell_o = s8_q.dwell_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-1:1], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q <= s0_d;
+    s2_q <= s1_d;
+    s3_q <= s2_d;
+    s4_q <= s3_d;
+    s5_q <= s4_d;
+    s6_q <= s5_d;
+    s7_q <= s6_d;
+    s8_q <= s7_d;
+  end
+
+  // history and zero at the end of S4
+  assign hist_valid_o   = valid_q[4];
+  assign hist_tag_o     = s4_q.tag;
+  assign zero_o         = s4_d.state.z;
+  assign u1_o           = s4_d.u;
+  assign u2_o           = s4_q.active ? s4_q.state.u1 : '0;
+  assign v1_o           = s4_d.v;
+
+  // section output and input envelope at the end of S5
+  assign out_valid_o    = valid_q[5];
+  assign out_tag_o      = s5_q.tag;
+  assign out_o.sample   = section_out;
+  assign out_o.blank    = s5_q.in.blank;
+  assign ain_o          = s5_d.ain_next;
+
+  // output envelope at the end of S6
+  assign aout_valid_o   = valid_q[6];
+  assign aout_tag_o     = s6_q.tag;
+  assign aout_o         = s6_d.aout_next;
+
+  // engage state at the end of S8
+  assign engage_valid_o = valid_q[8];
+  assign engage_tag_o   = s8_q.tag;
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.ctrl, cfg_i.dc_shift, cfg_i.factor, cfg_i.fixed_threshold,
+                        cfg_i.floor_shift, cfg_i.pre, cfg_i.post, cfg_i.max_run, cfg_i.gain,
+                        cfg_i.gain_window, cfg_i.mag_threshold, cfg_i.target};
+
+  `CPH_ASSERT_KNOWN(valid_known, valid_q)
+  `CPH_ASSERT(one_event, !(engage_o && release_o))
+  `CPH_ASSERT(blank_holds_zero,
+              valid_q[4] && s4_q.active && s4_q.in.blank |-> zero_o == s4_q.state.z)
+  `CPH_ASSERT(ain_in_range,
+              valid_q[5] && s5_q.active |-> (ain_sum >> s5_q.pow_shift) >> EnvelopeWidth == '0)
+  `CPH_ASSERT(aout_in_range,
+              valid_q[6] && s6_q.active |-> (aout_sum >> s6_q.pow_shift) >> EnvelopeWidth == '0)
+
+endmodule
