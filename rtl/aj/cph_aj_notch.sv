@@ -35,6 +35,8 @@ module cph_aj_notch
   localparam position_t LastPosition = position_t'(NumSections - 1);
 
   // section state, written back by the datapath only
+  // The fields sit in flops rather than a register file, because they are written back at four
+  // different stages and reset must clear them.
   zero_t                              zero_q          [NumNotches];
   notch_iq_t                          u1_q            [NumNotches];
   notch_iq_t                          u2_q            [NumNotches];

@@ -232,8 +232,9 @@ module cph_aj_notch_datapath
     return index;
   endfunction
 
-  // pipeline registers; only the valid bits are reset
-  // every stage register carries the whole visit, and synthesis trims the fields no later stage reads
+  // pipeline registers
+  // Only the valid bits are reset. Each stage register holds the whole visit, and synthesis drops
+  // the fields that no later stage reads.
   logic   [Stages:1] valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   visit_t            s1_q;
@@ -387,6 +388,8 @@ module cph_aj_notch_datapath
       s4_d.state.z.q = saturate_zero(zero_sum_q);
     end
 
+    // ain + ((e << 12) - ain) >>> p is formed as ((e << 12) + ain (2^p - 1)) >> p, so that each
+    // envelope update takes one add here and one in the next stage
     s4_d.u_envelope = envelope(s4_q.u_magnitude);
     s4_d.ain_weighted = (EnvSumWidth'(s4_q.state.ain) << s4_q.pow_shift) -
         EnvSumWidth'(s4_q.state.ain);
