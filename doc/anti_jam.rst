@@ -75,7 +75,8 @@ frame and produces no output strobe.
 Accepted strobes are numbered from 0 after reset. Accepted strobe ``f`` starts frame ``f``. In frame
 ``f`` every stage of every band processes one sample, as listed below, and all its state advances by
 one sample. Stages never depend on each other within a frame, so the order in which the hardware
-works through a frame is free.
+works through a frame is free. A stage whose sample number is negative processes a zero sample that
+is neither clipped, hit nor blanked, because every sample register resets to zero.
 
 .. list-table::
    :header-rows: 1
@@ -317,8 +318,8 @@ the statistics sets.
 Gain and requantization
 -----------------------
 
-Each band has an 8-bit gain code ``k``. Its shift is ``g_s = 15 - (k >> 4)`` and its mantissa is
-``g_m = MANTISSA[k & 15]`` from this table, which is ``round(128 * 2^(j/16))``:
+Each band has an 8-bit gain code ``k``, which resets to 160. Its shift is ``g_s = 15 - (k >> 4)``
+and its mantissa is ``g_m = MANTISSA[k & 15]`` from this table, which is ``round(128 * 2^(j/16))``:
 
 .. code-block:: text
 
@@ -330,9 +331,11 @@ So one code step is 0.376 dB. For the section 2 output ``y`` (per component) wit
 
    o = b ? 0 : sat(rnd(y * g_m, 10 + g_s), 4)
 
-The gain loop counts, over non-blanked samples only, the components with ``|o| >= mag_threshold``.
-After ``2^gw`` non-blanked samples it compares the count ``c`` with ``T = target << (gw - 7)``
-(``target`` is the fraction in units of 1/256 of the ``2^(gw+1)`` components):
+The gain loop counts non-blanked samples and, over them only, the components with
+``|o| >= mag_threshold``. After any sample that leaves the sample count at ``2^gw`` or more (more is
+possible after a commit that lowers ``gw``), it compares the component count ``c`` with
+``T = target << (gw - 7)`` (``target`` is the fraction in units of 1/256 of the ``2^(gw+1)``
+components):
 
 .. code-block:: text
 
