@@ -1,0 +1,334 @@
+`include "cph_assert.svh"
+
+module cph_aj_quant
+  import cph_aj_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       frame_i,
+    input  frame_ctrl_t                                frame_ctrl_i,
+    input  band_cfg_t    [NumBands-1:0]                cfg_i,
+    input  notch_out_t   [NumBands-1:0]                in_i,
+    output logic                                       sample_strobe_o,
+    output out_iq_t      [NumBands-1:0]                sample_o,
+    output index_t                                     out_count_o,
+    output logic         [NumBands-1:0][GainWidth-1:0] gain_o,
+    output quant_stats_t [NumBands-1:0]                stats_o
+);
+
+  localparam int unsigned Steps = 7;
+  // the output register loads in cycle a + 5, so the strobe shows in a + 6
+  localparam int unsigned OutStep = OutDelay - 3;
+  localparam int unsigned ShiftBase = 10;
+  localparam int unsigned GainShiftMax = 15;
+  localparam int unsigned ProductWidth = NotchWidth + GainWidth;
+  localparam int unsigned RoundedWidth = ProductWidth + 2;
+  localparam int unsigned MagWidth = OutWidth + 1;
+  localparam int unsigned WindowMaxLog = 15;
+  localparam int unsigned SampleCountWidth = WindowMaxLog + 1;
+  localparam int unsigned ComponentCountWidth = WindowMaxLog + 2;
+  localparam int unsigned CompareWidth = ComponentCountWidth + 4;
+  localparam int unsigned SquareWidth = 2 * NotchWidth - 1;
+  localparam int unsigned NotchPowerWidth = SquareWidth + 1;
+  localparam int unsigned OutPowerWidth = 2 * OutWidth;
+  localparam int unsigned OutSumWidth = 32;
+  localparam logic [3:0] GainWindowMin = 4'd7;
+  localparam logic [4:0] WindowMin = 5'd8;
+  localparam logic [4:0] WindowMax = 5'd24;
+  localparam int unsigned NotchSumWidth = NotchPowerWidth + int'(WindowMax);
+  localparam logic [4:0] NotchMeanShift = 5'd6;
+  localparam logic signed [OutWidth-1:0] OutMax = {1'b0, {(OutWidth - 1) {1'b1}}};
+  localparam logic signed [OutWidth-1:0] OutMin = {1'b1, {(OutWidth - 1) {1'b0}}};
+
+  function automatic logic [MagWidth-1:0] magnitude(logic signed [OutWidth-1:0] value);
+    return value[OutWidth-1] ? -MagWidth'(value) : MagWidth'(value);
+  endfunction
+
+  // step_q[s] is high in cycle a + 2 + s of accepted strobe a
+  logic [Steps-1:0] step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else begin
+      step_q <= {step_q[Steps-2:0], frame_i};
+    end
+  end
+
+  // output strobe and count
+  // The next count is formed over two cycles ahead of the strobe, so the 64-bit count changes in
+  // one step with the strobe.
+  logic          strobe_q;
+  index_t        count_q;
+  logic   [31:0] count_lo_q;
+  logic   [31:0] count_hi_q;
+  logic          count_carry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_q      <= 1'b0;
+      count_q       <= '0;
+      count_lo_q    <= '0;
+      count_hi_q    <= '0;
+      count_carry_q <= 1'b0;
+    end else begin
+      strobe_q <= step_q[OutStep];
+      if (step_q[0]) begin
+        {count_carry_q, count_lo_q} <= {1'b0, count_q[31:0]} + 33'd1;
+      end
+      if (step_q[1]) begin
+        count_hi_q <= count_q[63:32] + 32'(count_carry_q);
+      end
+      if (step_q[OutStep]) begin
+        count_q <= {count_hi_q, count_lo_q};
+      end
+    end
+  end
+
+  assign sample_strobe_o = strobe_q;
+  assign out_count_o     = count_q;
+
+  // window end
+  logic [4:0] window_shift;
+  logic       window_last;
+
+  assign window_shift = (frame_ctrl_i.window_shift < WindowMin) ? WindowMin :
+      (frame_ctrl_i.window_shift > WindowMax) ? WindowMax : frame_ctrl_i.window_shift;
+  assign window_last = frame_ctrl_i.window_last;
+
+  for (genvar b = 0; b < NumBands; b++) begin : g_band
+    band_cfg_t       cfg;
+    logic      [3:0] gain_window;
+
+    assign cfg = cfg_i[b];
+    assign gain_window = (cfg.gain_window < GainWindowMin) ? GainWindowMin : cfg.gain_window;
+
+    // commit
+    logic loop_en_q;
+    logic load;
+    logic clear;
+
+    assign load  = frame_ctrl_i.commit[b] && frame_ctrl_i.load_gain;
+    assign clear = load || (frame_ctrl_i.commit[b] && cfg.ctrl.gain_loop && !loop_en_q);
+
+    // gain
+    logic signed [  NotchWidth-1:0] y_q      [2];
+    logic                           blank_q;
+    logic        [   GainWidth-1:0] gain_q;
+    logic        [   GainWidth-1:0] mantissa;
+    logic        [             4:0] shift_q;
+    logic signed [ProductWidth-1:0] product_q[2];
+    logic signed [RoundedWidth-1:0] rounded_q[2];
+    logic signed [RoundedWidth-1:0] scaled   [2];
+    logic signed [    OutWidth-1:0] limited  [2];
+    out_iq_t                        sample_q;
+
+    assign mantissa = GainMantissa[gain_q[3:0]];
+
+    for (genvar c = 0; c < 2; c++) begin : g_part
+      assign scaled[c] = rounded_q[c] >>> shift_q;
+
+      always_comb begin
+        limited[c] = OutWidth'(scaled[c]);
+        if (scaled[c] > RoundedWidth'(OutMax)) begin
+          limited[c] = OutMax;
+        end else if (scaled[c] < RoundedWidth'(OutMin)) begin
+          limited[c] = OutMin;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          y_q[c]       <= '0;
+          product_q[c] <= '0;
+          rounded_q[c] <= '0;
+        end else begin
+          if (step_q[0]) begin
+            y_q[c] <= (c == 0) ? in_i[b].sample.i : in_i[b].sample.q;
+          end
+          if (step_q[1]) begin
+            product_q[c] <= ProductWidth'(y_q[c] * $signed({1'b0, mantissa}));
+          end
+          if (step_q[2]) begin
+            rounded_q[c] <= RoundedWidth'(product_q[c]) + (RoundedWidth'(1) << (shift_q - 5'd1));
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        blank_q  <= '0;
+        shift_q  <= '0;
+        sample_q <= '0;
+      end else begin
+        if (step_q[0]) begin
+          blank_q <= in_i[b].blank;
+        end
+        if (step_q[1]) begin
+          shift_q <= 5'(ShiftBase + GainShiftMax) - 5'(gain_q[GainWidth-1:4]);
+        end
+        if (step_q[OutStep]) begin
+          sample_q.i <= blank_q ? '0 : limited[0];
+          sample_q.q <= blank_q ? '0 : limited[1];
+        end
+      end
+    end
+
+    assign sample_o[b] = sample_q;
+    assign gain_o[b]   = gain_q;
+
+    // gain loop
+    logic [           MagWidth-1:0] threshold;
+    logic [                    1:0] over;
+    logic [   SampleCountWidth-1:0] samples_q;
+    logic [ComponentCountWidth-1:0] components_q;
+    logic [       CompareWidth-1:0] target;
+    logic [       CompareWidth-1:0] scaled_count;
+    logic [       CompareWidth-1:0] upper;
+    logic [       CompareWidth-1:0] lower;
+    logic                           window_full;
+
+    assign threshold = MagWidth'(cfg.mag_threshold);
+    assign over[0] = magnitude(sample_q.i) >= threshold;
+    assign over[1] = magnitude(sample_q.q) >= threshold;
+
+    assign target = CompareWidth'(cfg.target) << (gain_window - GainWindowMin);
+    assign scaled_count = CompareWidth'(components_q) << 3;
+    assign upper = (target << 3) + target;
+    assign lower = (target << 3) - target;
+    assign window_full = samples_q >= (SampleCountWidth'(1) << gain_window);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        loop_en_q    <= BandCfgReset.ctrl.gain_loop;
+        gain_q       <= BandCfgReset.gain;
+        samples_q    <= '0;
+        components_q <= '0;
+      end else begin
+        if (step_q[0]) begin
+          loop_en_q <= cfg.ctrl.gain_loop;
+          if (load) begin
+            gain_q <= cfg.gain;
+          end
+          if (clear) begin
+            samples_q    <= '0;
+            components_q <= '0;
+          end
+        end
+
+        if (step_q[4]) begin
+          if (!cfg.ctrl.gain_loop) begin
+            samples_q    <= '0;
+            components_q <= '0;
+          end else if (!blank_q) begin
+            samples_q <= samples_q + SampleCountWidth'(1);
+            components_q <= components_q + ComponentCountWidth'(over[0]) +
+                ComponentCountWidth'(over[1]);
+          end
+        end
+
+        if (step_q[5] && cfg.ctrl.gain_loop && window_full) begin
+          samples_q    <= '0;
+          components_q <= '0;
+          if (scaled_count > upper) begin
+            if (gain_q != '0) begin
+              gain_q <= gain_q - GainWidth'(1);
+            end
+          end else if (scaled_count < lower) begin
+            if (gain_q != '1) begin
+              gain_q <= gain_q + GainWidth'(1);
+            end
+          end
+        end
+      end
+    end
+
+    // statistics
+    logic         [NotchPowerWidth-1:0] notch_power_q;
+    logic         [  NotchSumWidth-1:0] notch_sum_q;
+    logic         [  NotchSumWidth-1:0] notch_next;
+    logic         [  NotchSumWidth-1:0] notch_total_q;
+    logic         [  NotchSumWidth-1:0] notch_mean;
+    logic         [    SquareWidth-1:0] square_q      [2];
+    logic         [  OutPowerWidth-1:0] out_power;
+    logic         [    OutSumWidth-1:0] out_sum_q;
+    logic         [    OutSumWidth-1:0] out_next;
+    logic         [    OutSumWidth-1:0] out_total_q;
+    quant_stats_t                       stats_q;
+
+    assign notch_next = notch_sum_q + NotchSumWidth'(notch_power_q);
+    assign notch_mean = notch_total_q >> (window_shift + NotchMeanShift);
+    assign out_power  = OutPowerWidth'(sample_q.i * sample_q.i) +
+        OutPowerWidth'(sample_q.q * sample_q.q);
+    assign out_next = out_sum_q + OutSumWidth'(out_power);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        square_q      <= '{default: '0};
+        notch_power_q <= '0;
+        notch_sum_q   <= '0;
+        notch_total_q <= '0;
+        out_sum_q     <= '0;
+        out_total_q   <= '0;
+        stats_q       <= '0;
+      end else begin
+        if (step_q[1]) begin
+          square_q[0] <= SquareWidth'(y_q[0] * y_q[0]);
+          square_q[1] <= SquareWidth'(y_q[1] * y_q[1]);
+        end
+        if (step_q[2]) begin
+          notch_power_q <= blank_q ? '0 :
+              NotchPowerWidth'(square_q[0]) + NotchPowerWidth'(square_q[1]);
+        end
+        if (step_q[3]) begin
+          notch_sum_q <= window_last ? '0 : notch_next;
+          if (window_last) begin
+            notch_total_q <= notch_next;
+          end
+        end
+        if (step_q[4]) begin
+          out_sum_q <= window_last ? '0 : out_next;
+          if (window_last) begin
+            out_total_q <= out_next;
+            stats_q.notch_power <= (|notch_mean[NotchSumWidth-1:32]) ? '1 : notch_mean[31:0];
+          end
+        end
+        if (step_q[5] && window_last) begin
+          stats_q.out_power <= out_total_q >> (window_shift - WindowMin);
+        end
+        if (step_q[6] && window_last) begin
+          stats_q.gain <= gain_q;
+        end
+      end
+    end
+
+    assign stats_o[b] = stats_q;
+
+    `CPH_ASSERT(SampleCountBound, samples_q <= (SampleCountWidth'(1) << WindowMaxLog))
+
+    logic unused_cfg;
+    assign unused_cfg = ^cfg;
+  end
+
+  // checks
+  logic [CyclesPerSample-2:0] frame_history_q;
+  logic [CyclesPerSample-2:0] strobe_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_history_q  <= '0;
+      strobe_history_q <= '0;
+    end else begin
+      frame_history_q  <= {frame_history_q[CyclesPerSample-3:0], frame_i};
+      strobe_history_q <= {strobe_history_q[CyclesPerSample-3:0], strobe_q};
+    end
+  end
+
+  `CPH_ASSERT(FrameSpacing, frame_i |-> frame_history_q == '0)
+  `CPH_ASSERT(StrobeSpacing, strobe_q |-> strobe_history_q == '0)
+  `CPH_ASSERT(StrobeAfterFrame, frame_i |-> ##(OutDelay-1) strobe_q)
+  `CPH_ASSERT(StrobeFromFrame, strobe_q |-> $past(frame_i, OutDelay - 1))
+  `CPH_ASSERT_KNOWN(StrobeKnown, strobe_q)
+
+endmodule
