@@ -19,19 +19,19 @@ module cph_aj_in
 
   localparam int unsigned GapWidth = 4;
   localparam logic [GapWidth-1:0] GapMax = '1;
-  localparam int unsigned Steps = 5;
+  localparam int unsigned Steps = 9;
+  localparam int unsigned Parts = 2 * NumBands;
   localparam int unsigned DiffWidth = DcWidth + 1;
   localparam int unsigned RoundedWidth = AdcWidth + 1;
   localparam int unsigned CleanWidth = AdcWidth + 2;
   localparam int unsigned SquareWidth = 2 * AdcWidth - 1;
-  localparam int unsigned PowerWidth = SquareWidth + 1;
   localparam logic signed [AdcWidth-1:0] AdcMax = {1'b0, {(AdcWidth - 1) {1'b1}}};
   localparam logic signed [AdcWidth-1:0] AdcMin = {1'b1, {(AdcWidth - 1) {1'b0}}};
   localparam logic [4:0] DcShiftMin = 5'd8;
   localparam logic [4:0] DcShiftMax = 5'd24;
   localparam logic [4:0] WindowMin = 5'd8;
   localparam logic [4:0] WindowMax = 5'd24;
-  localparam int unsigned PowerSumWidth = PowerWidth + int'(WindowMax);
+  localparam int unsigned PowerSumWidth = SquareWidth + 1 + int'(WindowMax);
 
   function automatic logic [4:0] clamp_shift(logic [4:0] value, logic [4:0] low, logic [4:0] high);
     if (value < low) begin
@@ -131,14 +131,40 @@ module cph_aj_in
   assign window_shift = clamp_shift(frame_ctrl_i.window_shift, WindowMin, WindowMax);
   assign window_last  = frame_ctrl_i.window_last;
 
+  adc_iq_t [NumBands-1:0] clean_q;
+
+  assign sample_o = clean_q;
+
+  // input power
+  // One squarer serves the six components in steps 1 to 6, and each band adds its two squares in
+  // the following two steps.
+  logic signed [   AdcWidth-1:0] square_in;
+  logic        [SquareWidth-1:0] square_q;
+
+  always_comb begin
+    square_in = '0;
+    for (int j = 0; j < Parts; j++) begin
+      if (step_q[1+j]) begin
+        square_in = (j % 2 == 0) ? clean_q[j/2].i : clean_q[j/2].q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      square_q <= '0;
+    end else begin
+      square_q <= SquareWidth'(square_in * square_in);
+    end
+  end
+
   for (genvar b = 0; b < NumBands; b++) begin : g_band
-    logic        [            4:0] dc_shift;
-    logic                          dc_en;
-    logic                          dc_en_q;
-    logic                          dc_clear;
-    logic signed [   AdcWidth-1:0] raw      [2];
-    logic signed [   AdcWidth-1:0] clean    [2];
-    logic        [SquareWidth-1:0] square_q [2];
+    logic        [         4:0] dc_shift;
+    logic                       dc_en;
+    logic                       dc_en_q;
+    logic                       dc_clear;
+    logic signed [AdcWidth-1:0] raw      [2];
+    logic signed [AdcWidth-1:0] clean    [2];
 
     assign dc_shift = clamp_shift(cfg_i[b].dc_shift, DcShiftMin, DcShiftMax);
     assign dc_en    = cfg_i[b].ctrl.dc_en;
@@ -201,25 +227,24 @@ module cph_aj_in
     end
 
     // output sample
-    adc_iq_t sample_q;
-    logic    clipped_q;
+    logic clipped_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sample_q  <= '0;
-        clipped_q <= 1'b0;
+        clean_q[b] <= '0;
+        clipped_q  <= 1'b0;
       end else if (step_q[0]) begin
-        sample_q.i <= clean[0];
-        sample_q.q <= clean[1];
-        clipped_q  <= is_clipped(raw[0]) || is_clipped(raw[1]);
+        clean_q[b].i <= clean[0];
+        clean_q[b].q <= clean[1];
+        clipped_q    <= is_clipped(raw[0]) || is_clipped(raw[1]);
       end
     end
 
-    assign sample_o[b]  = sample_q;
     assign clipped_o[b] = clipped_q;
 
     // input statistics
-    logic      [   PowerWidth-1:0] power_q;
+    logic                          power_first;
+    logic                          power_second;
     logic      [PowerSumWidth-1:0] power_sum_q;
     logic      [PowerSumWidth-1:0] power_next;
     logic      [PowerSumWidth-1:0] power_total_q;
@@ -228,37 +253,35 @@ module cph_aj_in
     logic      [             31:0] clip_next;
     in_stats_t                     stats_q;
 
-    assign power_next = power_sum_q + PowerSumWidth'(power_q);
-    assign clip_next  = clip_count_q + 32'(clipped_q);
-    assign power_mean = power_total_q >> window_shift;
+    assign power_first  = step_q[2+2*b];
+    assign power_second = step_q[3+2*b];
+    assign power_next   = power_sum_q + PowerSumWidth'(square_q);
+    assign clip_next    = clip_count_q + 32'(clipped_q);
+    assign power_mean   = power_total_q >> window_shift;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        square_q      <= '{default: '0};
-        power_q       <= '0;
         power_sum_q   <= '0;
         power_total_q <= '0;
         clip_count_q  <= '0;
         stats_q       <= '0;
       end else begin
         if (step_q[1]) begin
-          square_q[0]  <= SquareWidth'(sample_q.i * sample_q.i);
-          square_q[1]  <= SquareWidth'(sample_q.q * sample_q.q);
           clip_count_q <= window_last ? '0 : clip_next;
           if (window_last) begin
             stats_q.clipped <= clip_next;
           end
         end
-        if (step_q[2]) begin
-          power_q <= PowerWidth'(square_q[0]) + PowerWidth'(square_q[1]);
+        if (power_first) begin
+          power_sum_q <= power_next;
         end
-        if (step_q[3]) begin
+        if (power_second) begin
           power_sum_q <= window_last ? '0 : power_next;
           if (window_last) begin
             power_total_q <= power_next;
           end
         end
-        if (step_q[4] && window_last) begin
+        if (step_q[Steps-1] && window_last) begin
           stats_q.in_power <= (|power_mean[PowerSumWidth-1:32]) ? '1 : power_mean[31:0];
         end
       end

@@ -16,7 +16,8 @@ module cph_aj_quant
     output quant_stats_t [NumBands-1:0]                stats_o
 );
 
-  localparam int unsigned Steps = 7;
+  localparam int unsigned Steps = 9;
+  localparam int unsigned Parts = 2 * NumBands;
   // the output register loads in cycle a + 5, so the strobe shows in a + 6
   localparam int unsigned OutStep = OutDelay - 3;
   localparam int unsigned ShiftBase = 10;
@@ -29,13 +30,12 @@ module cph_aj_quant
   localparam int unsigned ComponentCountWidth = WindowMaxLog + 2;
   localparam int unsigned CompareWidth = ComponentCountWidth + 4;
   localparam int unsigned SquareWidth = 2 * NotchWidth - 1;
-  localparam int unsigned NotchPowerWidth = SquareWidth + 1;
   localparam int unsigned OutPowerWidth = 2 * OutWidth;
   localparam int unsigned OutSumWidth = 32;
   localparam logic [3:0] GainWindowMin = 4'd7;
   localparam logic [4:0] WindowMin = 5'd8;
   localparam logic [4:0] WindowMax = 5'd24;
-  localparam int unsigned NotchSumWidth = NotchPowerWidth + int'(WindowMax);
+  localparam int unsigned NotchSumWidth = SquareWidth + 1 + int'(WindowMax);
   localparam logic [4:0] NotchMeanShift = 5'd6;
   localparam logic signed [OutWidth-1:0] OutMax = {1'b0, {(OutWidth - 1) {1'b1}}};
   localparam logic signed [OutWidth-1:0] OutMin = {1'b1, {(OutWidth - 1) {1'b0}}};
@@ -96,6 +96,40 @@ module cph_aj_quant
       (frame_ctrl_i.window_shift > WindowMax) ? WindowMax : frame_ctrl_i.window_shift;
   assign window_last = frame_ctrl_i.window_last;
 
+  // input register
+  notch_out_t [NumBands-1:0] in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_q <= '0;
+    end else if (step_q[0]) begin
+      in_q <= in_i;
+    end
+  end
+
+  // notch power
+  // One squarer serves the six components in steps 1 to 6, and each band adds its two squares in
+  // the following two steps.
+  logic signed [ NotchWidth-1:0] square_in;
+  logic        [SquareWidth-1:0] square_q;
+
+  always_comb begin
+    square_in = '0;
+    for (int j = 0; j < Parts; j++) begin
+      if (step_q[1+j]) begin
+        square_in = (j % 2 == 0) ? in_q[j/2].sample.i : in_q[j/2].sample.q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      square_q <= '0;
+    end else begin
+      square_q <= SquareWidth'(square_in * square_in);
+    end
+  end
+
   for (genvar b = 0; b < NumBands; b++) begin : g_band
     band_cfg_t       cfg;
     logic      [3:0] gain_window;
@@ -112,8 +146,8 @@ module cph_aj_quant
     assign clear = load || (frame_ctrl_i.commit[b] && cfg.ctrl.gain_loop && !loop_en_q);
 
     // gain
-    logic signed [  NotchWidth-1:0] y_q      [2];
-    logic                           blank_q;
+    logic                           blank;
+    logic signed [  NotchWidth-1:0] y        [2];
     logic        [   GainWidth-1:0] gain_q;
     logic        [   GainWidth-1:0] mantissa;
     logic        [             4:0] shift_q;
@@ -123,6 +157,9 @@ module cph_aj_quant
     logic signed [    OutWidth-1:0] limited  [2];
     out_iq_t                        sample_q;
 
+    assign blank    = in_q[b].blank;
+    assign y[0]     = in_q[b].sample.i;
+    assign y[1]     = in_q[b].sample.q;
     assign mantissa = GainMantissa[gain_q[3:0]];
 
     for (genvar c = 0; c < 2; c++) begin : g_part
@@ -139,15 +176,11 @@ module cph_aj_quant
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          y_q[c]       <= '0;
           product_q[c] <= '0;
           rounded_q[c] <= '0;
         end else begin
-          if (step_q[0]) begin
-            y_q[c] <= (c == 0) ? in_i[b].sample.i : in_i[b].sample.q;
-          end
           if (step_q[1]) begin
-            product_q[c] <= ProductWidth'(y_q[c] * $signed({1'b0, mantissa}));
+            product_q[c] <= ProductWidth'(y[c] * $signed({1'b0, mantissa}));
           end
           if (step_q[2]) begin
             rounded_q[c] <= RoundedWidth'(product_q[c]) + (RoundedWidth'(1) << (shift_q - 5'd1));
@@ -158,19 +191,15 @@ module cph_aj_quant
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        blank_q  <= '0;
         shift_q  <= '0;
         sample_q <= '0;
       end else begin
-        if (step_q[0]) begin
-          blank_q <= in_i[b].blank;
-        end
         if (step_q[1]) begin
           shift_q <= 5'(ShiftBase + GainShiftMax) - 5'(gain_q[GainWidth-1:4]);
         end
         if (step_q[OutStep]) begin
-          sample_q.i <= blank_q ? '0 : limited[0];
-          sample_q.q <= blank_q ? '0 : limited[1];
+          sample_q.i <= blank ? '0 : limited[0];
+          sample_q.q <= blank ? '0 : limited[1];
         end
       end
     end
@@ -221,7 +250,7 @@ module cph_aj_quant
           if (!cfg.ctrl.gain_loop) begin
             samples_q    <= '0;
             components_q <= '0;
-          end else if (!blank_q) begin
+          end else if (!blank) begin
             samples_q <= samples_q + SampleCountWidth'(1);
             components_q <= components_q + ComponentCountWidth'(over[0]) +
                 ComponentCountWidth'(over[1]);
@@ -245,43 +274,38 @@ module cph_aj_quant
     end
 
     // statistics
-    logic         [NotchPowerWidth-1:0] notch_power_q;
-    logic         [  NotchSumWidth-1:0] notch_sum_q;
-    logic         [  NotchSumWidth-1:0] notch_next;
-    logic         [  NotchSumWidth-1:0] notch_total_q;
-    logic         [  NotchSumWidth-1:0] notch_mean;
-    logic         [    SquareWidth-1:0] square_q      [2];
-    logic         [  OutPowerWidth-1:0] out_power;
-    logic         [    OutSumWidth-1:0] out_sum_q;
-    logic         [    OutSumWidth-1:0] out_next;
-    logic         [    OutSumWidth-1:0] out_total_q;
-    quant_stats_t                       stats_q;
+    logic                             notch_first;
+    logic                             notch_second;
+    logic         [NotchSumWidth-1:0] notch_sum_q;
+    logic         [NotchSumWidth-1:0] notch_next;
+    logic         [NotchSumWidth-1:0] notch_total_q;
+    logic         [NotchSumWidth-1:0] notch_mean;
+    logic         [OutPowerWidth-1:0] out_power;
+    logic         [  OutSumWidth-1:0] out_sum_q;
+    logic         [  OutSumWidth-1:0] out_next;
+    logic         [  OutSumWidth-1:0] out_total_q;
+    quant_stats_t                     stats_q;
 
-    assign notch_next = notch_sum_q + NotchSumWidth'(notch_power_q);
+    assign notch_first = step_q[2+2*b];
+    assign notch_second = step_q[3+2*b];
+    assign notch_next = notch_sum_q + (blank ? '0 : NotchSumWidth'(square_q));
     assign notch_mean = notch_total_q >> (window_shift + NotchMeanShift);
-    assign out_power  = OutPowerWidth'(sample_q.i * sample_q.i) +
+    assign out_power    = OutPowerWidth'(sample_q.i * sample_q.i) +
         OutPowerWidth'(sample_q.q * sample_q.q);
     assign out_next = out_sum_q + OutSumWidth'(out_power);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        square_q      <= '{default: '0};
-        notch_power_q <= '0;
         notch_sum_q   <= '0;
         notch_total_q <= '0;
         out_sum_q     <= '0;
         out_total_q   <= '0;
         stats_q       <= '0;
       end else begin
-        if (step_q[1]) begin
-          square_q[0] <= SquareWidth'(y_q[0] * y_q[0]);
-          square_q[1] <= SquareWidth'(y_q[1] * y_q[1]);
+        if (notch_first) begin
+          notch_sum_q <= notch_next;
         end
-        if (step_q[2]) begin
-          notch_power_q <= blank_q ? '0 :
-              NotchPowerWidth'(square_q[0]) + NotchPowerWidth'(square_q[1]);
-        end
-        if (step_q[3]) begin
+        if (notch_second) begin
           notch_sum_q <= window_last ? '0 : notch_next;
           if (window_last) begin
             notch_total_q <= notch_next;
@@ -291,7 +315,6 @@ module cph_aj_quant
           out_sum_q <= window_last ? '0 : out_next;
           if (window_last) begin
             out_total_q <= out_next;
-            stats_q.notch_power <= (|notch_mean[NotchSumWidth-1:32]) ? '1 : notch_mean[31:0];
           end
         end
         if (step_q[5] && window_last) begin
@@ -299,6 +322,9 @@ module cph_aj_quant
         end
         if (step_q[6] && window_last) begin
           stats_q.gain <= gain_q;
+        end
+        if (step_q[Steps-1] && window_last) begin
+          stats_q.notch_power <= (|notch_mean[NotchSumWidth-1:32]) ? '1 : notch_mean[31:0];
         end
       end
     end
