@@ -355,8 +355,10 @@ Configuration and commits
 
 Band configuration registers are staging registers. Reading one returns the staged value. A write
 to ``COMMIT`` makes the staged configuration of each band named in its mask active from the first
-frame whose accepted strobe comes after the cycle of the write's access phase. A band never runs with
-half a configuration, and a commit never changes ``LATENCY``.
+frame whose accepted strobe comes after the cycle of the write's access phase. The values that become
+active are those staged at the end of the cycle of that frame's accepted strobe. Commits written before
+the same frame add up, and ``LOAD_GAIN`` applies to the bands of the commits that set it. A band never
+runs with half a configuration, and a commit never changes ``LATENCY``.
 
 A commit keeps all state, with these exceptions, each applied before the frame processes:
 
@@ -385,7 +387,9 @@ frame the whole set is latched at once, in the cycle ``a + 24`` of that frame's 
 the output index of the frame in ``STATS_INDEX``, and ``STATS_SEQ`` increments and ``STATS_READY``
 sets in the same cycle. The set holds until the next window's end, so firmware reads a consistent set
 by checking that ``STATS_SEQ`` did not change over its reads. A write to ``STATS_WINDOW`` restarts the
-window from the next frame. The first window starts at frame 0.
+window with the new ``w`` from the first frame whose accepted strobe comes after the cycle of the
+write's access phase. The interrupted window is never latched and its samples are dropped. The first
+window starts at frame 0.
 
 Powers are reported as window means: input power ``(sum) >> w``, notch output power
 ``(sum) >> (w + 6)`` and output power ``(sum) >> (w - 8)`` (8 fractional bits), each saturated to 32
@@ -395,9 +399,10 @@ bits. ``BLANK_FRAC`` sets when a band's blanked count in the window just latched
 Registers
 ---------
 
-Every access takes a setup and an access cycle with no wait state. An unmapped address returns
-``pslverr_o`` and reads as zero, and so does a write to a read-only register. Byte strobes are
-ignored.
+Every access takes a setup and an access cycle with no wait state. A read returns the value that the
+register holds in the setup cycle, and a write takes effect at the end of the access cycle. An
+unmapped address returns ``pslverr_o`` and reads as zero, and so does a write to a read-only
+register. Address bits 1:0, byte strobes and ``pprot_i`` are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -596,8 +601,10 @@ Units
      - APB slave, staging and commits, statistics window and latch, status and interrupt
 
 For accepted strobe ``f`` in cycle ``a``, ``cph_aj_in`` raises the frame pulse in cycle ``a + 1``.
-The register block presents the active configuration and the frame control (commit mask,
-``LOAD_GAIN``, last frame of a window) from cycle ``a + 2`` until the next frame's ``a + 2``. Each unit
+The register block presents the active configuration and the frame control (commit mask, the bands
+that load their gain code, first and last frame of a window, window shift) from cycle ``a + 2`` until
+the next frame's ``a + 2``. A unit starts its window sums from zero in the first frame of a window,
+which after a restart does not follow a window's last frame. Each unit
 starts its frame in cycle ``a + 2``. A sample port between units is a register that changes once per
 frame, between cycles ``a + 2`` and ``a + 9``, and its consumer takes it at ``a + 2`` of the next
 frame. The notch output is the exception: section 2 writes back as late as ``a + 18``, so

@@ -163,7 +163,8 @@ package cph_aj_pkg;
   // frame control from the register block, valid from the cycle after frame_i
   typedef struct packed {
     logic [NumBands-1:0] commit;
-    logic load_gain;
+    logic [NumBands-1:0] load_gain;
+    logic window_first;
     logic window_last;
     logic [4:0] window_shift;
   } frame_ctrl_t;
