@@ -126,9 +126,11 @@ module cph_aj_in
 
   // window end
   logic [4:0] window_shift;
+  logic       window_first;
   logic       window_last;
 
   assign window_shift = clamp_shift(frame_ctrl_i.window_shift, WindowMin, WindowMax);
+  assign window_first = frame_ctrl_i.window_first;
   assign window_last  = frame_ctrl_i.window_last;
 
   adc_iq_t [NumBands-1:0] clean_q;
@@ -246,6 +248,7 @@ module cph_aj_in
     logic                          power_first;
     logic                          power_second;
     logic      [PowerSumWidth-1:0] power_sum_q;
+    logic      [PowerSumWidth-1:0] power_base;
     logic      [PowerSumWidth-1:0] power_next;
     logic      [PowerSumWidth-1:0] power_total_q;
     logic      [PowerSumWidth-1:0] power_mean;
@@ -255,8 +258,9 @@ module cph_aj_in
 
     assign power_first  = step_q[2+2*b];
     assign power_second = step_q[3+2*b];
-    assign power_next   = power_sum_q + PowerSumWidth'(square_q);
-    assign clip_next    = clip_count_q + 32'(clipped_q);
+    assign power_base   = (power_first && window_first) ? '0 : power_sum_q;
+    assign power_next   = power_base + PowerSumWidth'(square_q);
+    assign clip_next    = (window_first ? '0 : clip_count_q) + 32'(clipped_q);
     assign power_mean   = power_total_q >> window_shift;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

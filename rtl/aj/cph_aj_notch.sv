@@ -304,7 +304,8 @@ module cph_aj_notch
   end
 
   logic unused;
-  assign unused = ^{frame_ctrl_i.commit, frame_ctrl_i.load_gain, frame_ctrl_i.window_shift,
+  assign unused = ^{frame_ctrl_i.commit, frame_ctrl_i.load_gain, frame_ctrl_i.window_first,
+                    frame_ctrl_i.window_shift,
                     hist_tag.parity, out_tag.window_last, aout_tag.window_last, aout_tag.parity,
                     engage_tag.parity};
 

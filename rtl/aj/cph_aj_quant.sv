@@ -90,10 +90,12 @@ module cph_aj_quant
 
   // window end
   logic [4:0] window_shift;
+  logic       window_first;
   logic       window_last;
 
   assign window_shift = (frame_ctrl_i.window_shift < WindowMin) ? WindowMin :
       (frame_ctrl_i.window_shift > WindowMax) ? WindowMax : frame_ctrl_i.window_shift;
+  assign window_first = frame_ctrl_i.window_first;
   assign window_last = frame_ctrl_i.window_last;
 
   // input register
@@ -142,7 +144,7 @@ module cph_aj_quant
     logic load;
     logic clear;
 
-    assign load  = frame_ctrl_i.commit[b] && frame_ctrl_i.load_gain;
+    assign load  = frame_ctrl_i.commit[b] && frame_ctrl_i.load_gain[b];
     assign clear = load || (frame_ctrl_i.commit[b] && cfg.ctrl.gain_loop && !loop_en_q);
 
     // gain
@@ -288,11 +290,12 @@ module cph_aj_quant
 
     assign notch_first = step_q[2+2*b];
     assign notch_second = step_q[3+2*b];
-    assign notch_next = notch_sum_q + (blank ? '0 : NotchSumWidth'(square_q));
+    assign notch_next = ((notch_first && window_first) ? '0 : notch_sum_q) +
+        (blank ? '0 : NotchSumWidth'(square_q));
     assign notch_mean = notch_total_q >> (window_shift + NotchMeanShift);
     assign out_power    = OutPowerWidth'(sample_q.i * sample_q.i) +
         OutPowerWidth'(sample_q.q * sample_q.q);
-    assign out_next = out_sum_q + OutSumWidth'(out_power);
+    assign out_next = (window_first ? '0 : out_sum_q) + OutSumWidth'(out_power);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
