@@ -16,15 +16,23 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
 
-# shipped builds
-BUILDS ?= default l1
+# shipped builds, the anti-jam front end with its own top
+BUILDS ?= default l1 aj
 FLIST_default := $(RTL_DIR)/cph.f
 FLIST_l1 := $(RTL_DIR)/cph_l1.f
+FLIST_aj := $(RTL_DIR)/cph_aj.f
+TOP_aj := cph_aj_top
+top_of = $(or $(TOP_$(1)),$(TOP))
 
 # paths inside a file list are relative to the list itself
 FLIST_OPT ?= -F
 
-TEST_DIRS ?= $(patsubst %/Makefile,%,$(wildcard $(ROOT)/dv/unit/*/Makefile $(ROOT)/dv/top/Makefile $(ROOT)/dv/track/Makefile))
+TEST_DIRS ?= $(patsubst %/Makefile,%,$(wildcard $(ROOT)/dv/unit/*/Makefile $(ROOT)/dv/top/Makefile $(ROOT)/dv/track/Makefile \
+  $(ROOT)/dv/aj/*/Makefile))
+
+# anti-jam tests run as aj-<folder>, so their names never meet the engine's
+test_name = $(if $(findstring /dv/aj/,$(1)),aj-$(notdir $(1)),$(notdir $(1)))
+TEST_NAMES = $(foreach dir,$(TEST_DIRS),$(call test_name,$(dir)))
 SBY_FILES ?= $(wildcard $(ROOT)/formal/*/*.sby)
 
 need_flist = test -f $(FLIST_$(1)) || { echo "$(2) $(1): file list $(FLIST_$(1)) is missing"; exit 1; }
@@ -41,7 +49,7 @@ lint-verilator-%:
 	@mkdir -p $(BUILD_DIR)/lint
 	@$(call need_flist,$*,verilator)
 	@log=$(BUILD_DIR)/lint/verilator-$*.log; \
-	if verilator --lint-only -Wall --assert --top-module $(TOP) $(LINT_DIR)/cph.vlt \
+	if verilator --lint-only -Wall --assert --top-module $(call top_of,$*) $(LINT_DIR)/cph.vlt \
 	    $(FLIST_OPT) $(FLIST_$*) > $$log 2>&1; then \
 	  echo "lint verilator $*: clean"; \
 	else \
@@ -52,7 +60,7 @@ lint-slang-%:
 	@mkdir -p $(BUILD_DIR)/lint
 	@$(call need_flist,$*,slang)
 	@log=$(BUILD_DIR)/lint/slang-$*.log; \
-	if slang --top $(TOP) -F $(LINT_DIR)/slang.f $(FLIST_OPT) $(FLIST_$*) > $$log 2>&1; then \
+	if slang --top $(call top_of,$*) -F $(LINT_DIR)/slang.f $(FLIST_OPT) $(FLIST_$*) > $$log 2>&1; then \
 	  echo "lint slang $*: clean"; \
 	else \
 	  cat $$log; echo "lint slang $*: FAILED"; exit 1; \
@@ -77,8 +85,8 @@ elab-%:
 	@$(call need_flist,$*,elab)
 	@out=$(BUILD_DIR)/elab/$*; \
 	if ! yosys -q -l $$out.log -p "read_slang -D SYNTHESIS --compat=vcs --ignore-assertions \
-	    --top $(TOP) $(FLIST_OPT) $(FLIST_$*); \
-	    hierarchy -check -top $(TOP); proc; flatten; \
+	    --top $(call top_of,$*) $(FLIST_OPT) $(FLIST_$*); \
+	    hierarchy -check -top $(call top_of,$*); proc; flatten; \
 	    tee -q -o $$out.latch dump t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr; \
 	    check -assert; scc -expect 0; \
@@ -92,7 +100,7 @@ elab-%:
 	  head -40 $$out.undriven; echo "elab $*: FAILED, undriven nets in $$out.il"; exit 1; \
 	fi; \
 	cells=$$(awk '$$2 == "cells" {print $$1; exit}' $$out.stat); \
-	echo "elab $*: $(TOP) $$cells cells after flatten, no latch, loop, undriven or multiply driven net"
+	echo "elab $*: $(call top_of,$*) $$cells cells after flatten, no latch, loop, undriven or multiply driven net"
 
 # unit and top-level tests
 
@@ -100,7 +108,8 @@ define summarize_tests
 status=0; passed=0; failed=0; skipped=0; known=0; \
 printf '%-52s %s\n' test result; \
 for dir in $(TEST_DIRS); do \
-  name=$$(basename $$dir); out=$(BUILD_DIR)/test/$$name; rc=$$(cat $$out.rc); \
+  name=$$(basename $$dir); case $$dir in */dv/aj/*) name=aj-$$name;; esac; \
+  out=$(BUILD_DIR)/test/$$name; rc=$$(cat $$out.rc); \
   files=$$(find $$out $$dir -maxdepth 4 -name 'results*.xml' -newer $$out.stamp 2>/dev/null || true); \
   rows=$$(for f in $$files; do \
     awk 'BEGIN{RS="<testcase "} NR>1 { \
@@ -135,21 +144,21 @@ echo "test: $$passed passed, $$failed failed, $$skipped skipped"; \
 exit $$status
 endef
 
-test: $(addprefix run-test-,$(notdir $(TEST_DIRS)))
+test: $(addprefix run-test-,$(TEST_NAMES))
 	@test -n "$(strip $(TEST_DIRS))" || { echo "test: no test directory under dv/unit or dv/top"; exit 1; }
 	@$(summarize_tests)
 
 define test_rule
-run-test-$(notdir $(1)):
-	@mkdir -p $(BUILD_DIR)/test/$(notdir $(1))
-	@touch $(BUILD_DIR)/test/$(notdir $(1)).stamp
-	@echo "test $(notdir $(1)): started"
-	@rm -f $(BUILD_DIR)/test/$(notdir $(1))/results.xml
-	+@rc=0; NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 COCOTB_RESULTS_FILE=$(BUILD_DIR)/test/$(notdir $(1))/results.xml \
-	  $(MAKE) --no-print-directory -C $(1) BUILD_DIR=$(BUILD_DIR)/test/$(notdir $(1)) \
-	    > $(BUILD_DIR)/test/$(notdir $(1)).log 2>&1 || rc=$$$$?; \
-	  echo $$$$rc > $(BUILD_DIR)/test/$(notdir $(1)).rc; \
-	  echo "test $(notdir $(1)): finished, exit $$$$rc"
+run-test-$(call test_name,$(1)):
+	@mkdir -p $(BUILD_DIR)/test/$(call test_name,$(1))
+	@touch $(BUILD_DIR)/test/$(call test_name,$(1)).stamp
+	@echo "test $(call test_name,$(1)): started"
+	@rm -f $(BUILD_DIR)/test/$(call test_name,$(1))/results.xml
+	+@rc=0; NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 COCOTB_RESULTS_FILE=$(BUILD_DIR)/test/$(call test_name,$(1))/results.xml \
+	  $(MAKE) --no-print-directory -C $(1) BUILD_DIR=$(BUILD_DIR)/test/$(call test_name,$(1)) \
+	    > $(BUILD_DIR)/test/$(call test_name,$(1)).log 2>&1 || rc=$$$$?; \
+	  echo $$$$rc > $(BUILD_DIR)/test/$(call test_name,$(1)).rc; \
+	  echo "test $(call test_name,$(1)): finished, exit $$$$rc"
 endef
 $(foreach dir,$(TEST_DIRS),$(eval $(call test_rule,$(dir))))
 
@@ -193,20 +202,20 @@ COV_DIR ?= $(ROOT)/build/cov
 
 .PHONY: coverage
 
-coverage: $(addprefix cov-test-,$(notdir $(TEST_DIRS)))
+coverage: $(addprefix cov-test-,$(TEST_NAMES))
 	@test -n "$(strip $(TEST_DIRS))" || { echo "coverage: no test directory under dv/unit or dv/top"; exit 1; }
 	@python3 $(ROOT)/dv/cov/report.py --root $(ROOT) --out $(COV_DIR) \
-	  $(addprefix $(COV_DIR)/test/,$(notdir $(TEST_DIRS)))
+	  $(addprefix $(COV_DIR)/test/,$(TEST_NAMES))
 
 define cov_rule
-cov-test-$(notdir $(1)):
-	@rm -rf $(COV_DIR)/test/$(notdir $(1))
-	@mkdir -p $(COV_DIR)/test/$(notdir $(1))
-	@echo "coverage $(notdir $(1)): started"
+cov-test-$(call test_name,$(1)):
+	@rm -rf $(COV_DIR)/test/$(call test_name,$(1))
+	@mkdir -p $(COV_DIR)/test/$(call test_name,$(1))
+	@echo "coverage $(call test_name,$(1)): started"
 	+@rc=0; NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 $(MAKE) --no-print-directory -C $(1) COVERAGE=1 \
-	    BUILD_DIR=$(COV_DIR)/test/$(notdir $(1)) > $(COV_DIR)/test/$(notdir $(1)).log 2>&1 || rc=$$$$?; \
-	  echo $$$$rc > $(COV_DIR)/test/$(notdir $(1)).rc; \
-	  echo "coverage $(notdir $(1)): finished, exit $$$$rc"
+	    BUILD_DIR=$(COV_DIR)/test/$(call test_name,$(1)) > $(COV_DIR)/test/$(call test_name,$(1)).log 2>&1 || rc=$$$$?; \
+	  echo $$$$rc > $(COV_DIR)/test/$(call test_name,$(1)).rc; \
+	  echo "coverage $(call test_name,$(1)): finished, exit $$$$rc"
 endef
 $(foreach dir,$(TEST_DIRS),$(eval $(call cov_rule,$(dir))))
 
