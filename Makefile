@@ -37,7 +37,7 @@ SBY_FILES ?= $(wildcard $(ROOT)/formal/*/*.sby)
 
 need_flist = test -f $(FLIST_$(1)) || { echo "$(2) $(1): file list $(FLIST_$(1)) is missing"; exit 1; }
 
-.PHONY: all lint elab test formal mutants synth synth-reduced pnr gate clean
+.PHONY: all lint elab test formal mutants synth synth-aj synth-reduced pnr gate clean
 
 all: lint elab test
 
@@ -223,12 +223,13 @@ $(foreach dir,$(TEST_DIRS),$(eval $(call cov_rule,$(dir))))
 
 FLOW_HOME ?= /opt/orfs/flow
 SYN_CONFIG ?= $(ROOT)/syn/config.mk
+AJ_SYN_CONFIG ?= $(ROOT)/syn/config_aj.mk
 PNR_CONFIG ?= $(ROOT)/syn/config_pnr.mk
 ORFS = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS) CPH_RTL=$(RTL_DIR)
 
 define orfs_run
 	@test -d $(FLOW_HOME) || { echo "$(1): FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
-	@$(call need_flist,default,$(1))
+	@$(call need_flist,$(or $(5),default),$(1))
 	@mkdir -p $(ROOT)/build/syn
 	@echo "$(1): running the flow, log build/syn/$(1).log"
 	+@log=$(ROOT)/build/syn/$(1).log; \
@@ -243,6 +244,10 @@ endef
 
 synth:
 	$(call orfs_run,synth,$(SYN_CONFIG),synth)
+
+# the anti-jam front end, from its own file list
+synth-aj:
+	$(call orfs_run,synth-aj,$(AJ_SYN_CONFIG),synth,,aj)
 
 # one unit at a time, because a layout run takes most of the memory
 PNR_UNITS ?= cph_code cph_fe cph_acq

@@ -46,6 +46,8 @@ foreach inst [$block getInsts] {
   } elseif { [regexp {^(u_fe|u_corr|u_meas|u_host|g_loops[./]u_loop|g_acq[./]u_acq)[./]} $name -> path] } {
     set unit cph_[lindex [split [string map {/ .} $path] .] end]
     set unit [string map {cph_u_ cph_} $unit]
+  } elseif { $top == "cph_aj_top" && [regexp {^u_(in|blank|notch|quant|regs)[./]} $name -> part] } {
+    set unit cph_aj_$part
   }
   dict incr unit_cells $unit
   if { ![dict exists $unit_area $unit] } {
