@@ -268,6 +268,11 @@ module cph_aj_blank
     `CPH_ASSERT(ContinuousPulse, continuous_q |=> !continuous_q)
     `CPH_ASSERT(HitOnlyEnabled, step_q[2] && hit |-> cfg.ctrl.blank_en)
 
+    `CPH_COVER(RunReseeded, step_q[2] && reseed)
+    `CPH_COVER(PulseStarted, step_q[2] && pulse_start)
+    `CPH_COVER(BlankerTurnedOn, step_q[0] && turned_on)
+    `CPH_COVER(FullLookAhead, step_q[0] && pre == 4'(MaxPre) && line_q[0].hit)
+
     logic unused_cfg;
     assign unused_cfg = ^cfg;
   end

@@ -288,6 +288,8 @@ module cph_aj_in
     end
 
     assign stats_o[b] = stats_q;
+
+    `CPH_COVER(DcToggled, step_q[0] && frame_ctrl_i.commit[b] && dc_en != dc_en_q)
   end
 
   // checks

@@ -333,6 +333,11 @@ module cph_aj_quant
 
     `CPH_ASSERT(SampleCountBound, samples_q <= (SampleCountWidth'(1) << WindowMaxLog))
 
+    `CPH_COVER(GainLoaded, step_q[0] && load)
+    `CPH_COVER(GainDown, step_q[5] && cfg.ctrl.gain_loop && window_full && scaled_count > upper)
+    `CPH_COVER(GainUp, step_q[5] && cfg.ctrl.gain_loop && window_full && scaled_count < lower)
+    `CPH_COVER(OutputLimited, step_q[OutStep] && !blank && scaled[0] > RoundedWidth'(OutMax))
+
     logic unused_cfg;
     assign unused_cfg = ^cfg;
   end
