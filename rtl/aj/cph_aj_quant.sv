@@ -23,7 +23,6 @@ module cph_aj_quant
   localparam int unsigned ShiftBase = 10;
   localparam int unsigned GainShiftMax = 15;
   localparam int unsigned ProductWidth = NotchWidth + GainWidth;
-  localparam int unsigned RoundedWidth = ProductWidth + 2;
   localparam int unsigned MagWidth = OutWidth + 1;
   localparam int unsigned WindowMaxLog = 15;
   localparam int unsigned SampleCountWidth = WindowMaxLog + 1;
@@ -130,82 +129,113 @@ module cph_aj_quant
     end
   end
 
+  // gain
+  // One multiplier pair scales band b in step b and the rounding of band b follows in step b + 1.
+  // Band 0 is scaled straight from the input port, with the gain that a commit loads in the same
+  // step, so all three bands reach the output register in step 3.
+  logic        [    NumBands-1:0][GainWidth-1:0] gain_q;
+  logic        [    NumBands-1:0]                load;
+  notch_iq_t                                     scale_in;
+  logic        [   GainWidth-1:0]                scale_gain;
+  logic        [   GainWidth-1:0]                mantissa;
+  logic        [             4:0]                shift_q;
+  logic signed [ProductWidth-1:0]                product_q   [2];
+  logic                                          round_blank;
+  out_iq_t                                       rounded;
+  out_iq_t     [    NumBands-2:0]                early_q;
+  out_iq_t     [    NumBands-1:0]                sample_q;
+
+  always_comb begin
+    scale_in   = in_i[0].sample;
+    scale_gain = load[0] ? cfg_i[0].gain : gain_q[0];
+    for (int b = 1; b < NumBands; b++) begin
+      if (step_q[b]) begin
+        scale_in   = in_q[b].sample;
+        scale_gain = gain_q[b];
+      end
+    end
+  end
+
+  assign mantissa = GainMantissa[scale_gain[3:0]];
+
+  always_comb begin
+    round_blank = 1'b0;
+    for (int b = 0; b < NumBands; b++) begin
+      if (step_q[b+1]) begin
+        round_blank = in_q[b].blank;
+      end
+    end
+  end
+
+  // rnd(p, s) is formed as ((p >>> (s - 1)) + 1) >>> 1
+  for (genvar c = 0; c < 2; c++) begin : g_part
+    logic signed [ProductWidth-1:0] half;
+    logic signed [  ProductWidth:0] whole;
+    logic signed [    OutWidth-1:0] limited;
+
+    assign half  = product_q[c] >>> (shift_q - 5'd1);
+    assign whole = ((ProductWidth + 1)'(half) + (ProductWidth + 1)'(1)) >>> 1;
+
+    always_comb begin
+      limited = OutWidth'(whole);
+      if (whole > (ProductWidth + 1)'(OutMax)) begin
+        limited = OutMax;
+      end else if (whole < (ProductWidth + 1)'(OutMin)) begin
+        limited = OutMin;
+      end
+    end
+
+    `CPH_COVER(OutputLimited,
+               |step_q[NumBands:1] && !round_blank && whole > (ProductWidth + 1)'(OutMax))
+
+    if (c == 0) begin : g_i
+      assign rounded.i = round_blank ? '0 : limited;
+    end else begin : g_q
+      assign rounded.q = round_blank ? '0 : limited;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_q <= '{default: '0};
+      shift_q   <= '0;
+      early_q   <= '0;
+      sample_q  <= '0;
+    end else begin
+      if (|step_q[NumBands-1:0]) begin
+        product_q[0] <= ProductWidth'(scale_in.i * $signed({1'b0, mantissa}));
+        product_q[1] <= ProductWidth'(scale_in.q * $signed({1'b0, mantissa}));
+        shift_q      <= 5'(ShiftBase + GainShiftMax) - 5'(scale_gain[GainWidth-1:4]);
+      end
+      for (int b = 0; b < NumBands - 1; b++) begin
+        if (step_q[b+1]) begin
+          early_q[b] <= rounded;
+        end
+      end
+      if (step_q[OutStep]) begin
+        sample_q <= {rounded, early_q};
+      end
+    end
+  end
+
+  assign sample_o = sample_q;
+  assign gain_o   = gain_q;
+
   for (genvar b = 0; b < NumBands; b++) begin : g_band
     band_cfg_t       cfg;
     logic      [3:0] gain_window;
+    logic            blank;
 
     assign cfg = cfg_i[b];
     assign gain_window = (cfg.gain_window < GainWindowMin) ? GainWindowMin : cfg.gain_window;
+    assign blank = in_q[b].blank;
 
     // commit
     logic loop_en_q;
-    logic load;
     logic clear;
 
-    assign load  = frame_ctrl_i.commit[b] && frame_ctrl_i.load_gain;
-    assign clear = load || (frame_ctrl_i.commit[b] && cfg.ctrl.gain_loop && !loop_en_q);
-
-    // gain
-    logic                           blank;
-    logic signed [  NotchWidth-1:0] y        [2];
-    logic        [   GainWidth-1:0] gain_q;
-    logic        [   GainWidth-1:0] mantissa;
-    logic        [             4:0] shift_q;
-    logic signed [ProductWidth-1:0] product_q[2];
-    logic signed [RoundedWidth-1:0] rounded_q[2];
-    logic signed [RoundedWidth-1:0] scaled   [2];
-    logic signed [    OutWidth-1:0] limited  [2];
-    out_iq_t                        sample_q;
-
-    assign blank    = in_q[b].blank;
-    assign y[0]     = in_q[b].sample.i;
-    assign y[1]     = in_q[b].sample.q;
-    assign mantissa = GainMantissa[gain_q[3:0]];
-
-    for (genvar c = 0; c < 2; c++) begin : g_part
-      assign scaled[c] = rounded_q[c] >>> shift_q;
-
-      always_comb begin
-        limited[c] = OutWidth'(scaled[c]);
-        if (scaled[c] > RoundedWidth'(OutMax)) begin
-          limited[c] = OutMax;
-        end else if (scaled[c] < RoundedWidth'(OutMin)) begin
-          limited[c] = OutMin;
-        end
-      end
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          product_q[c] <= '0;
-          rounded_q[c] <= '0;
-        end else begin
-          if (step_q[1]) begin
-            product_q[c] <= ProductWidth'(y[c] * $signed({1'b0, mantissa}));
-          end
-          if (step_q[2]) begin
-            rounded_q[c] <= RoundedWidth'(product_q[c]) + (RoundedWidth'(1) << (shift_q - 5'd1));
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        shift_q  <= '0;
-        sample_q <= '0;
-      end else begin
-        if (step_q[1]) begin
-          shift_q <= 5'(ShiftBase + GainShiftMax) - 5'(gain_q[GainWidth-1:4]);
-        end
-        if (step_q[OutStep]) begin
-          sample_q.i <= blank ? '0 : limited[0];
-          sample_q.q <= blank ? '0 : limited[1];
-        end
-      end
-    end
-
-    assign sample_o[b] = sample_q;
-    assign gain_o[b]   = gain_q;
+    assign load[b] = frame_ctrl_i.commit[b] && frame_ctrl_i.load_gain;
+    assign clear   = load[b] || (frame_ctrl_i.commit[b] && cfg.ctrl.gain_loop && !loop_en_q);
 
     // gain loop
     logic [           MagWidth-1:0] threshold;
@@ -219,8 +249,8 @@ module cph_aj_quant
     logic                           window_full;
 
     assign threshold = MagWidth'(cfg.mag_threshold);
-    assign over[0] = magnitude(sample_q.i) >= threshold;
-    assign over[1] = magnitude(sample_q.q) >= threshold;
+    assign over[0] = magnitude(sample_q[b].i) >= threshold;
+    assign over[1] = magnitude(sample_q[b].q) >= threshold;
 
     assign target = CompareWidth'(cfg.target) << (gain_window - GainWindowMin);
     assign scaled_count = CompareWidth'(components_q) << 3;
@@ -231,14 +261,14 @@ module cph_aj_quant
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         loop_en_q    <= BandCfgReset.ctrl.gain_loop;
-        gain_q       <= BandCfgReset.gain;
+        gain_q[b]    <= BandCfgReset.gain;
         samples_q    <= '0;
         components_q <= '0;
       end else begin
         if (step_q[0]) begin
           loop_en_q <= cfg.ctrl.gain_loop;
-          if (load) begin
-            gain_q <= cfg.gain;
+          if (load[b]) begin
+            gain_q[b] <= cfg.gain;
           end
           if (clear) begin
             samples_q    <= '0;
@@ -261,12 +291,12 @@ module cph_aj_quant
           samples_q    <= '0;
           components_q <= '0;
           if (scaled_count > upper) begin
-            if (gain_q != '0) begin
-              gain_q <= gain_q - GainWidth'(1);
+            if (gain_q[b] != '0) begin
+              gain_q[b] <= gain_q[b] - GainWidth'(1);
             end
           end else if (scaled_count < lower) begin
-            if (gain_q != '1) begin
-              gain_q <= gain_q + GainWidth'(1);
+            if (gain_q[b] != '1) begin
+              gain_q[b] <= gain_q[b] + GainWidth'(1);
             end
           end
         end
@@ -290,8 +320,8 @@ module cph_aj_quant
     assign notch_second = step_q[3+2*b];
     assign notch_next = notch_sum_q + (blank ? '0 : NotchSumWidth'(square_q));
     assign notch_mean = notch_total_q >> (window_shift + NotchMeanShift);
-    assign out_power    = OutPowerWidth'(sample_q.i * sample_q.i) +
-        OutPowerWidth'(sample_q.q * sample_q.q);
+    assign out_power    = OutPowerWidth'(sample_q[b].i * sample_q[b].i) +
+        OutPowerWidth'(sample_q[b].q * sample_q[b].q);
     assign out_next = out_sum_q + OutSumWidth'(out_power);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -321,7 +351,7 @@ module cph_aj_quant
           stats_q.out_power <= out_total_q >> (window_shift - WindowMin);
         end
         if (step_q[6] && window_last) begin
-          stats_q.gain <= gain_q;
+          stats_q.gain <= gain_q[b];
         end
         if (step_q[Steps-1] && window_last) begin
           stats_q.notch_power <= (|notch_mean[NotchSumWidth-1:32]) ? '1 : notch_mean[31:0];
@@ -333,10 +363,9 @@ module cph_aj_quant
 
     `CPH_ASSERT(SampleCountBound, samples_q <= (SampleCountWidth'(1) << WindowMaxLog))
 
-    `CPH_COVER(GainLoaded, step_q[0] && load)
+    `CPH_COVER(GainLoaded, step_q[0] && load[b])
     `CPH_COVER(GainDown, step_q[5] && cfg.ctrl.gain_loop && window_full && scaled_count > upper)
     `CPH_COVER(GainUp, step_q[5] && cfg.ctrl.gain_loop && window_full && scaled_count < lower)
-    `CPH_COVER(OutputLimited, step_q[OutStep] && !blank && scaled[0] > RoundedWidth'(OutMax))
 
     logic unused_cfg;
     assign unused_cfg = ^cfg;
