@@ -137,7 +137,8 @@ module cph_aj_in
 
   // input power
   // One squarer serves the six components in steps 1 to 6, and each band adds its two squares in
-  // the following two steps.
+  // the following two steps. A window's sum is read and cleared in step 8, before the next frame
+  // adds to it.
   logic signed [   AdcWidth-1:0] square_in;
   logic        [SquareWidth-1:0] square_q;
 
@@ -247,7 +248,6 @@ module cph_aj_in
     logic                          power_second;
     logic      [PowerSumWidth-1:0] power_sum_q;
     logic      [PowerSumWidth-1:0] power_next;
-    logic      [PowerSumWidth-1:0] power_total_q;
     logic      [PowerSumWidth-1:0] power_mean;
     logic      [             31:0] clip_count_q;
     logic      [             31:0] clip_next;
@@ -257,14 +257,13 @@ module cph_aj_in
     assign power_second = step_q[3+2*b];
     assign power_next   = power_sum_q + PowerSumWidth'(square_q);
     assign clip_next    = clip_count_q + 32'(clipped_q);
-    assign power_mean   = power_total_q >> window_shift;
+    assign power_mean   = power_sum_q >> window_shift;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        power_sum_q   <= '0;
-        power_total_q <= '0;
-        clip_count_q  <= '0;
-        stats_q       <= '0;
+        power_sum_q  <= '0;
+        clip_count_q <= '0;
+        stats_q      <= '0;
       end else begin
         if (step_q[1]) begin
           clip_count_q <= window_last ? '0 : clip_next;
@@ -272,16 +271,11 @@ module cph_aj_in
             stats_q.clipped <= clip_next;
           end
         end
-        if (power_first) begin
+        if (power_first || power_second) begin
           power_sum_q <= power_next;
         end
-        if (power_second) begin
-          power_sum_q <= window_last ? '0 : power_next;
-          if (window_last) begin
-            power_total_q <= power_next;
-          end
-        end
         if (step_q[Steps-1] && window_last) begin
+          power_sum_q      <= '0;
           stats_q.in_power <= (|power_mean[PowerSumWidth-1:32]) ? '1 : power_mean[31:0];
         end
       end

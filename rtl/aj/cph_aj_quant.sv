@@ -108,7 +108,8 @@ module cph_aj_quant
 
   // notch power
   // One squarer serves the six components in steps 1 to 6, and each band adds its two squares in
-  // the following two steps.
+  // the following two steps. A window's sum is read and cleared in step 8, before the next frame
+  // adds to it.
   logic signed [ NotchWidth-1:0] square_in;
   logic        [SquareWidth-1:0] square_q;
 
@@ -308,52 +309,41 @@ module cph_aj_quant
     logic                             notch_second;
     logic         [NotchSumWidth-1:0] notch_sum_q;
     logic         [NotchSumWidth-1:0] notch_next;
-    logic         [NotchSumWidth-1:0] notch_total_q;
     logic         [NotchSumWidth-1:0] notch_mean;
     logic         [OutPowerWidth-1:0] out_power;
     logic         [  OutSumWidth-1:0] out_sum_q;
     logic         [  OutSumWidth-1:0] out_next;
-    logic         [  OutSumWidth-1:0] out_total_q;
     quant_stats_t                     stats_q;
 
     assign notch_first = step_q[2+2*b];
     assign notch_second = step_q[3+2*b];
     assign notch_next = notch_sum_q + (blank ? '0 : NotchSumWidth'(square_q));
-    assign notch_mean = notch_total_q >> (window_shift + NotchMeanShift);
+    assign notch_mean = notch_sum_q >> (window_shift + NotchMeanShift);
     assign out_power    = OutPowerWidth'(sample_q[b].i * sample_q[b].i) +
         OutPowerWidth'(sample_q[b].q * sample_q[b].q);
     assign out_next = out_sum_q + OutSumWidth'(out_power);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        notch_sum_q   <= '0;
-        notch_total_q <= '0;
-        out_sum_q     <= '0;
-        out_total_q   <= '0;
-        stats_q       <= '0;
+        notch_sum_q <= '0;
+        out_sum_q   <= '0;
+        stats_q     <= '0;
       end else begin
-        if (notch_first) begin
+        if (notch_first || notch_second) begin
           notch_sum_q <= notch_next;
         end
-        if (notch_second) begin
-          notch_sum_q <= window_last ? '0 : notch_next;
-          if (window_last) begin
-            notch_total_q <= notch_next;
-          end
-        end
         if (step_q[4]) begin
-          out_sum_q <= window_last ? '0 : out_next;
-          if (window_last) begin
-            out_total_q <= out_next;
-          end
+          out_sum_q <= out_next;
         end
         if (step_q[5] && window_last) begin
-          stats_q.out_power <= out_total_q >> (window_shift - WindowMin);
+          out_sum_q         <= '0;
+          stats_q.out_power <= out_sum_q >> (window_shift - WindowMin);
         end
         if (step_q[6] && window_last) begin
           stats_q.gain <= gain_q[b];
         end
         if (step_q[Steps-1] && window_last) begin
+          notch_sum_q         <= '0;
           stats_q.notch_power <= (|notch_mean[NotchSumWidth-1:32]) ? '1 : notch_mean[31:0];
         end
       end
