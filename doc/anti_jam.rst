@@ -332,8 +332,8 @@ So one code step is 0.376 dB. For the section 2 output ``y`` (per component) wit
    o = b ? 0 : sat(rnd(y * g_m, 10 + g_s), 4)
 
 The gain loop counts non-blanked samples and, over them only, the components with
-``|o| >= mag_threshold``. After any sample that leaves the sample count at ``2^gw`` or more (more is
-possible after a commit that lowers ``gw``), it compares the component count ``c`` with
+``|o| >= mag_threshold``. After any non-blanked sample that leaves the sample count at ``2^gw`` or
+more (more is possible after a commit that lowers ``gw``), it compares the component count ``c`` with
 ``T = target << (gw - 7)`` (``target`` is the fraction in units of 1/256 of the ``2^(gw+1)``
 components):
 
