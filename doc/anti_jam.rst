@@ -597,8 +597,10 @@ Units
 
 For accepted strobe ``f`` in cycle ``a``, ``cph_aj_in`` raises the frame pulse in cycle ``a + 1``.
 The register block presents the active configuration and the frame control (commit mask,
-``LOAD_GAIN``, last frame of a window) from cycle ``a + 2`` until the next frame's ``a + 2``. Each unit
-starts its frame in cycle ``a + 2``. A sample port between units is a register that changes once per
+``LOAD_GAIN``, last frame of a window, window restart) from cycle ``a + 2`` until the next frame's
+``a + 2``. The restart flag is set in the first frame after a write to ``STATS_WINDOW``, and each unit
+then clears its window sums before it processes that frame. Each unit starts its frame in cycle
+``a + 2``. A sample port between units is a register that changes once per
 frame, between cycles ``a + 2`` and ``a + 9``, and its consumer takes it at ``a + 2`` of the next
 frame. The notch output is the exception: section 2 writes back as late as ``a + 18``, so
 ``cph_aj_notch`` presents the section 2 output that the gain stage needs in frame ``f`` (sample

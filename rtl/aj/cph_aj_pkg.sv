@@ -165,6 +165,7 @@ package cph_aj_pkg;
     logic [NumBands-1:0] commit;
     logic load_gain;
     logic window_last;
+    logic window_restart;
     logic [4:0] window_shift;
   } frame_ctrl_t;
 
