@@ -248,6 +248,7 @@ module cph_aj_quant
     logic [       CompareWidth-1:0] upper;
     logic [       CompareWidth-1:0] lower;
     logic                           window_full;
+    logic                           gain_step;
 
     assign threshold = MagWidth'(cfg.mag_threshold);
     assign over[0] = magnitude(sample_q[b].i) >= threshold;
@@ -258,6 +259,7 @@ module cph_aj_quant
     assign upper = (target << 3) + target;
     assign lower = (target << 3) - target;
     assign window_full = samples_q >= (SampleCountWidth'(1) << gain_window);
+    assign gain_step = step_q[5] && cfg.ctrl.gain_loop && !blank && window_full;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -288,7 +290,7 @@ module cph_aj_quant
           end
         end
 
-        if (step_q[5] && cfg.ctrl.gain_loop && window_full) begin
+        if (gain_step) begin
           samples_q    <= '0;
           components_q <= '0;
           if (scaled_count > upper) begin
@@ -354,8 +356,8 @@ module cph_aj_quant
     `CPH_ASSERT(SampleCountBound, samples_q <= (SampleCountWidth'(1) << WindowMaxLog))
 
     `CPH_COVER(GainLoaded, step_q[0] && load[b])
-    `CPH_COVER(GainDown, step_q[5] && cfg.ctrl.gain_loop && window_full && scaled_count > upper)
-    `CPH_COVER(GainUp, step_q[5] && cfg.ctrl.gain_loop && window_full && scaled_count < lower)
+    `CPH_COVER(GainDown, gain_step && scaled_count > upper)
+    `CPH_COVER(GainUp, gain_step && scaled_count < lower)
 
     logic unused_cfg;
     assign unused_cfg = ^cfg;
