@@ -46,8 +46,10 @@ module cph_aj_blank
   end
 
   logic window_last;
+  logic window_restart;
 
   assign window_last = frame_ctrl_i.window_last;
+  assign window_restart = frame_ctrl_i.window_restart;
 
   for (genvar b = 0; b < NumBands; b++) begin : g_band
     band_cfg_t                cfg;
@@ -132,7 +134,7 @@ module cph_aj_blank
 
     assign floor_seed = {envelope_q, FloorFrac'(0)};
     assign floor_next = floor_q + FloorWidth'(floor_diff_q >>> cfg.floor_shift);
-    assign pulse_next = pulse_count_q + 32'(pulse_start_q);
+    assign pulse_next = (window_restart ? '0 : pulse_count_q) + 32'(pulse_start_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -221,7 +223,7 @@ module cph_aj_blank
     assign ahead[LineDepth-1] = line_q[LineDepth-1].hit;
 
     assign blank              = (post_decision_q != '0) || (|ahead);
-    assign blanked_next       = blanked_count_q + 32'(out_q.blank);
+    assign blanked_next       = (window_restart ? '0 : blanked_count_q) + 32'(out_q.blank);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -127,9 +127,11 @@ module cph_aj_in
   // window end
   logic [4:0] window_shift;
   logic       window_last;
+  logic       window_restart;
 
   assign window_shift = clamp_shift(frame_ctrl_i.window_shift, WindowMin, WindowMax);
-  assign window_last  = frame_ctrl_i.window_last;
+  assign window_last = frame_ctrl_i.window_last;
+  assign window_restart = frame_ctrl_i.window_restart;
 
   adc_iq_t [NumBands-1:0] clean_q;
 
@@ -253,11 +255,12 @@ module cph_aj_in
     logic      [             31:0] clip_next;
     in_stats_t                     stats_q;
 
-    assign power_first  = step_q[2+2*b];
+    assign power_first = step_q[2+2*b];
     assign power_second = step_q[3+2*b];
-    assign power_next   = power_sum_q + PowerSumWidth'(square_q);
-    assign clip_next    = clip_count_q + 32'(clipped_q);
-    assign power_mean   = power_sum_q >> window_shift;
+    // a restarted window drops the sums so far
+    assign power_next   = ((power_first && window_restart) ? '0 : power_sum_q) + PowerSumWidth'(square_q);
+    assign clip_next = (window_restart ? '0 : clip_count_q) + 32'(clipped_q);
+    assign power_mean = power_sum_q >> window_shift;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -90,10 +90,12 @@ module cph_aj_quant
   // window end
   logic [4:0] window_shift;
   logic       window_last;
+  logic       window_restart;
 
   assign window_shift = (frame_ctrl_i.window_shift < WindowMin) ? WindowMin :
       (frame_ctrl_i.window_shift > WindowMax) ? WindowMax : frame_ctrl_i.window_shift;
   assign window_last = frame_ctrl_i.window_last;
+  assign window_restart = frame_ctrl_i.window_restart;
 
   // input register
   notch_out_t [NumBands-1:0] in_q;
@@ -319,11 +321,12 @@ module cph_aj_quant
 
     assign notch_first = step_q[2+2*b];
     assign notch_second = step_q[3+2*b];
-    assign notch_next = notch_sum_q + (blank ? '0 : NotchSumWidth'(square_q));
+    assign notch_next = ((notch_first && window_restart) ? '0 : notch_sum_q) +
+        (blank ? '0 : NotchSumWidth'(square_q));
     assign notch_mean = notch_sum_q >> (window_shift + NotchMeanShift);
     assign out_power    = OutPowerWidth'(sample_q[b].i * sample_q[b].i) +
         OutPowerWidth'(sample_q[b].q * sample_q[b].q);
-    assign out_next = out_sum_q + OutSumWidth'(out_power);
+    assign out_next = (window_restart ? '0 : out_sum_q) + OutSumWidth'(out_power);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
