@@ -189,17 +189,15 @@ module cph_aj_in
     for (genvar c = 0; c < 2; c++) begin : g_part
       logic signed [     DcWidth-1:0] dc_q;
       logic signed [     DcWidth-1:0] dc_now;
+      logic signed [    AdcWidth-1:0] dc_whole;
       logic signed [RoundedWidth-1:0] dc_rounded;
       logic signed [  CleanWidth-1:0] clean_wide;
       logic signed [   DiffWidth-1:0] diff_q;
       logic signed [     DcWidth-1:0] dc_next;
 
       assign dc_now = dc_clear ? '0 : dc_q;
-      assign dc_rounded = RoundedWidth'($signed(
-          dc_now[DcWidth-1:DcFrac]
-      )) + RoundedWidth'($signed(
-          {1'b0, dc_now[DcFrac-1]}
-      ));
+      assign dc_whole = dc_now[DcWidth-1:DcFrac];
+      assign dc_rounded = RoundedWidth'(dc_whole) + RoundedWidth'({1'b0, dc_now[DcFrac-1]});
       assign clean_wide = CleanWidth'(raw[c]) - CleanWidth'(dc_rounded);
 
       always_comb begin
