@@ -332,8 +332,8 @@ So one code step is 0.376 dB. For the section 2 output ``y`` (per component) wit
    o = b ? 0 : sat(rnd(y * g_m, 10 + g_s), 4)
 
 The gain loop counts non-blanked samples and, over them only, the components with
-``|o| >= mag_threshold``. After any sample that leaves the sample count at ``2^gw`` or more (more is
-possible after a commit that lowers ``gw``), it compares the component count ``c`` with
+``|o| >= mag_threshold``. After any non-blanked sample that leaves the sample count at ``2^gw`` or
+more (more is possible after a commit that lowers ``gw``), it compares the component count ``c`` with
 ``T = target << (gw - 7)`` (``target`` is the fraction in units of 1/256 of the ``2^(gw+1)``
 components):
 
@@ -602,10 +602,10 @@ Units
 
 For accepted strobe ``f`` in cycle ``a``, ``cph_aj_in`` raises the frame pulse in cycle ``a + 1``.
 The register block presents the active configuration and the frame control (commit mask, the bands
-that load their gain code, first and last frame of a window, window shift) from cycle ``a + 2`` until
-the next frame's ``a + 2``. A unit starts its window sums from zero in the first frame of a window,
-which after a restart does not follow a window's last frame. Each unit
-starts its frame in cycle ``a + 2``. A sample port between units is a register that changes once per
+that load their gain code, last frame of a window, window restart) from cycle ``a + 2`` until the next
+frame's ``a + 2``. The restart flag is set in the first frame after a write to ``STATS_WINDOW``, and
+each unit then clears its window sums before it processes that frame. Each unit starts its frame in
+cycle ``a + 2``. A sample port between units is a register that changes once per
 frame, between cycles ``a + 2`` and ``a + 9``, and its consumer takes it at ``a + 2`` of the next
 frame. The notch output is the exception: section 2 writes back as late as ``a + 18``, so
 ``cph_aj_notch`` presents the section 2 output that the gain stage needs in frame ``f`` (sample

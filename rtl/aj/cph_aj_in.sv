@@ -126,12 +126,12 @@ module cph_aj_in
 
   // window end
   logic [4:0] window_shift;
-  logic       window_first;
   logic       window_last;
+  logic       window_restart;
 
   assign window_shift = clamp_shift(frame_ctrl_i.window_shift, WindowMin, WindowMax);
-  assign window_first = frame_ctrl_i.window_first;
-  assign window_last  = frame_ctrl_i.window_last;
+  assign window_last = frame_ctrl_i.window_last;
+  assign window_restart = frame_ctrl_i.window_restart;
 
   adc_iq_t [NumBands-1:0] clean_q;
 
@@ -139,7 +139,8 @@ module cph_aj_in
 
   // input power
   // One squarer serves the six components in steps 1 to 6, and each band adds its two squares in
-  // the following two steps.
+  // the following two steps. A window's sum is read and cleared in step 8, before the next frame
+  // adds to it.
   logic signed [   AdcWidth-1:0] square_in;
   logic        [SquareWidth-1:0] square_q;
 
@@ -188,17 +189,15 @@ module cph_aj_in
     for (genvar c = 0; c < 2; c++) begin : g_part
       logic signed [     DcWidth-1:0] dc_q;
       logic signed [     DcWidth-1:0] dc_now;
+      logic signed [    AdcWidth-1:0] dc_whole;
       logic signed [RoundedWidth-1:0] dc_rounded;
       logic signed [  CleanWidth-1:0] clean_wide;
       logic signed [   DiffWidth-1:0] diff_q;
       logic signed [     DcWidth-1:0] dc_next;
 
       assign dc_now = dc_clear ? '0 : dc_q;
-      assign dc_rounded = RoundedWidth'($signed(
-          dc_now[DcWidth-1:DcFrac]
-      )) + RoundedWidth'($signed(
-          {1'b0, dc_now[DcFrac-1]}
-      ));
+      assign dc_whole = dc_now[DcWidth-1:DcFrac];
+      assign dc_rounded = RoundedWidth'(dc_whole) + RoundedWidth'({1'b0, dc_now[DcFrac-1]});
       assign clean_wide = CleanWidth'(raw[c]) - CleanWidth'(dc_rounded);
 
       always_comb begin
@@ -248,27 +247,24 @@ module cph_aj_in
     logic                          power_first;
     logic                          power_second;
     logic      [PowerSumWidth-1:0] power_sum_q;
-    logic      [PowerSumWidth-1:0] power_base;
     logic      [PowerSumWidth-1:0] power_next;
-    logic      [PowerSumWidth-1:0] power_total_q;
     logic      [PowerSumWidth-1:0] power_mean;
     logic      [             31:0] clip_count_q;
     logic      [             31:0] clip_next;
     in_stats_t                     stats_q;
 
-    assign power_first  = step_q[2+2*b];
+    assign power_first = step_q[2+2*b];
     assign power_second = step_q[3+2*b];
-    assign power_base   = (power_first && window_first) ? '0 : power_sum_q;
-    assign power_next   = power_base + PowerSumWidth'(square_q);
-    assign clip_next    = (window_first ? '0 : clip_count_q) + 32'(clipped_q);
-    assign power_mean   = power_total_q >> window_shift;
+    // a restarted window drops the sums so far
+    assign power_next   = ((power_first && window_restart) ? '0 : power_sum_q) + PowerSumWidth'(square_q);
+    assign clip_next = (window_restart ? '0 : clip_count_q) + 32'(clipped_q);
+    assign power_mean = power_sum_q >> window_shift;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        power_sum_q   <= '0;
-        power_total_q <= '0;
-        clip_count_q  <= '0;
-        stats_q       <= '0;
+        power_sum_q  <= '0;
+        clip_count_q <= '0;
+        stats_q      <= '0;
       end else begin
         if (step_q[1]) begin
           clip_count_q <= window_last ? '0 : clip_next;
@@ -276,22 +272,19 @@ module cph_aj_in
             stats_q.clipped <= clip_next;
           end
         end
-        if (power_first) begin
+        if (power_first || power_second) begin
           power_sum_q <= power_next;
         end
-        if (power_second) begin
-          power_sum_q <= window_last ? '0 : power_next;
-          if (window_last) begin
-            power_total_q <= power_next;
-          end
-        end
         if (step_q[Steps-1] && window_last) begin
+          power_sum_q      <= '0;
           stats_q.in_power <= (|power_mean[PowerSumWidth-1:32]) ? '1 : power_mean[31:0];
         end
       end
     end
 
     assign stats_o[b] = stats_q;
+
+    `CPH_COVER(DcToggled, step_q[0] && frame_ctrl_i.commit[b] && dc_en != dc_en_q)
   end
 
   // checks

@@ -164,8 +164,8 @@ package cph_aj_pkg;
   typedef struct packed {
     logic [NumBands-1:0] commit;
     logic [NumBands-1:0] load_gain;
-    logic window_first;
     logic window_last;
+    logic window_restart;
     logic [4:0] window_shift;
   } frame_ctrl_t;
 

@@ -348,12 +348,12 @@ module cph_aj_regs
           cfg_q[b] <= staged_q[b];
         end
       end
-      frame_ctrl_q.commit       <= commit_pending_q;
-      frame_ctrl_q.load_gain    <= load_pending_q;
-      frame_ctrl_q.window_first <= position == '0;
-      frame_ctrl_q.window_last  <= window_last;
-      frame_ctrl_q.window_shift <= window_shift;
-      position_q                <= window_last ? '0 : position + PositionWidth'(1);
+      frame_ctrl_q.commit         <= commit_pending_q;
+      frame_ctrl_q.load_gain      <= load_pending_q;
+      frame_ctrl_q.window_restart <= restart_pending_q;
+      frame_ctrl_q.window_last    <= window_last;
+      frame_ctrl_q.window_shift   <= window_shift;
+      position_q                  <= window_last ? '0 : position + PositionWidth'(1);
     end
   end
 
