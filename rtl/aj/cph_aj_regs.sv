@@ -85,8 +85,7 @@ module cph_aj_regs
     return 32'(value);
   endfunction
 
-  // Address bits 1:0 are ignored. Band and statistics blocks past the last band, section records
-  // past the last section and words past the last of a block are unmapped.
+  // address decode
   function automatic target_t decode(logic [ApbAddrWidth-1:0] addr);
     target_t    target;
     logic [6:0] row;
