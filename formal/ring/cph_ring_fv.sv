@@ -207,8 +207,8 @@ module cph_ring_fv
   assign rec_entry = entry_of(entry_tag_i);
 
   // Firmware makes one register write per APB transfer of two cycles. It clears RING_RD before it
-  // enables the ring and leaves it alone until the first record of the new period, so that the
-  // read index never lies ahead of the write index.
+  // enables the ring and rewrites the same value until the first record of the new period, so that
+  // the read index never lies ahead of the write index.
   logic   fw_busy_q;
   logic   fw_free;
   logic   enabling;
@@ -226,27 +226,35 @@ module cph_ring_fv
   assign fw_free      = !fw_busy_q;
   assign enabling     = fw_enable_i && (!ctrl_enable || stopped_q);
   assign ctrl_write   = fw_free && fw_ctrl_i && !(enabling && rd_q != '0);
-  assign rd_write     = fw_free && !fw_ctrl_i && fw_rd_i && !fresh_q;
+  assign rd_write     = fw_free && !fw_ctrl_i && fw_rd_i;
   assign status_clear = fw_free && !fw_ctrl_i && !fw_rd_i && fw_clear_i;
 
   always_comb begin
-    if (fw_rd_all_i) begin
+    if (fresh_q) begin
+      rd_next = rd_q;
+    end else if (fw_rd_all_i) begin
       rd_next = (!ctrl_enable || stopped_q) ? '0 : wr;
     end else begin
       rd_next = (rd_q == wr) ? rd_q : next_slot(rd_q);
     end
   end
 
-  logic ring_error;
+  logic   ring_error;
+  index_t rd_prev_q;
+  index_t rd_prev2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fw_busy_q    <= 1'b0;
       rd_q         <= '0;
+      rd_prev_q    <= '0;
+      rd_prev2_q   <= '0;
       error_flag_q <= 1'b0;
     end else begin
       fw_busy_q    <= ctrl_write || rd_write || status_clear;
       error_flag_q <= ring_error || (error_flag_q && !status_clear);
+      rd_prev_q    <= rd_q;
+      rd_prev2_q   <= rd_prev_q;
       if (rd_write) begin
         rd_q <= rd_next;
       end
@@ -305,6 +313,7 @@ module cph_ring_fv
       .ctrl_write_i (ctrl_write),
       .ctrl_enable_i(fw_enable_i),
       .ctrl_enable_o(ctrl_enable),
+      .restart_o    (),
       .error_flag_i (error_flag_q),
       .base_i       (RingBase),
       .size_i       (RingSlots),
@@ -402,25 +411,17 @@ module cph_ring_fv
     end
   end
 
-  // memory that does not stall: ready channels, responses within BLatency cycles of completion,
-  // and RING_RD writes at least three cycles apart
-  logic                 rd_write_q;
-  logic                 rd_write_qq;
+  // memory that does not stall: ready channels and responses within BLatency cycles of completion
   logic                 calm;
   logic [CalmWidth-1:0] calm_q;
 
   assign calm = awready_i && wready_i &&
-      !(complete != '0 && age_q[0] == AgeWidth'(BLatency) && !bvalid_i) &&
-      !(rd_write && (rd_write_q || rd_write_qq));
+      !(complete != '0 && age_q[0] == AgeWidth'(BLatency) && !bvalid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_write_q  <= 1'b0;
-      rd_write_qq <= 1'b0;
-      calm_q      <= '0;
+      calm_q <= '0;
     end else begin
-      rd_write_q  <= rd_write;
-      rd_write_qq <= rd_write_q;
       if (!calm) begin
         calm_q <= '0;
       end else if (calm_q != '1) begin
@@ -470,10 +471,14 @@ module cph_ring_fv
       landing_q   <= landing;
       wr_q        <= wr;
 
-      // the enabling write ends the stop, but responses of bursts issued before it still drain
+      // The enabling write ends the stop, but responses of bursts issued before it still drain, and
+      // an error among them stops the ring again.
       if (new_error) begin
         stopped_q <= 1'b1;
         failed_q  <= 1'b1;
+        fresh_q   <= 1'b0;
+      end else if (b_error) begin
+        stopped_q <= 1'b1;
         fresh_q   <= 1'b0;
       end else if (restart_write) begin
         stopped_q <= 1'b0;
@@ -687,7 +692,7 @@ module cph_ring_fv
   assign track_committed = (track_in_buffer && track_w_ahead_q < count_t'(u_ring.buf_aw_q)) ||
       (track_q && track_written_q && !track_answered_q);
   assign track_index = u_ring.buf_head_q ^ track_w_ahead_q[0];
-  assign room_diff = $signed({1'b0, rd_q}) - $signed({1'b0, u_ring.issue_q});
+  assign room_diff = $signed({1'b0, rd_prev_q}) - $signed({1'b0, u_ring.issue_q});
 
   logic helper_config;
   logic helper_buffer;
@@ -784,12 +789,21 @@ module cph_ring_fv
       end
     end
 
-    helper_free = u_ring.holdoff_q <= 2'd2;
+    // the room trails RING_RD by two cycles, and RING_RD only moves towards the issue pointer
+    helper_free = u_ring.holdoff_q <= 2'd2 && u_ring.rd_wait_q <= 2'd2;
     if (u_ring.holdoff_q != 2'd2) begin
       helper_free = helper_free && u_ring.room_diff_q == room_diff;
     end
     if (u_ring.holdoff_q == '0) begin
-      helper_free = helper_free && u_ring.free_q == LastSlot - distance(rd_q, u_ring.issue_q);
+      helper_free = helper_free && u_ring.free_q == LastSlot - distance(rd_prev2_q, u_ring.issue_q);
+    end
+    if (ring_running && !fresh_q) begin
+      helper_free = helper_free &&
+          distance(rd_prev2_q, u_ring.issue_q) >= distance(rd_prev_q, u_ring.issue_q) &&
+          distance(rd_prev_q, u_ring.issue_q) >= distance(rd_q, u_ring.issue_q);
+    end
+    if (fresh_q && u_ring.ctrl_q && !u_ring.restart_q) begin
+      helper_free = helper_free && rd_prev_q == '0 && rd_prev2_q == '0;
     end
 
     helper_set = u_arb.lock_q == set_q && u_ring.set_active_q == set_q &&
@@ -799,7 +813,7 @@ module cph_ring_fv
                          tic_first_q == (8'(tic_left_q) == tic_count_q - 8'd1)));
     if (u_ring.set_active_q && u_ring.set_accept_q && ring_running && !fresh_q) begin
       helper_set = helper_set &&
-          32'(distance(rd_q, u_ring.issue_q)) + 32'(tic_left_q) + 1 < RingSize;
+          32'(distance(rd_prev2_q, u_ring.issue_q)) + 32'(tic_left_q) + 1 < RingSize;
     end
 
     helper_track_state = !track_q || (!track_lost_q || (failed_q && !track_sent_q)) &&

@@ -58,17 +58,19 @@ module tb_ring_fv;
       .pick_i     (pick)
   );
 
-  // phases: a stalling memory with errors, or a memory that keeps up
+  // phases: a stalling memory with errors, or a memory that keeps up, and firmware that polls
+  // RING_RD in every APB access or now and then
   int   phase_left = 0;
   logic calm_phase = 1'b0;
+  logic poll_phase = 1'b0;
   int   error_odds = 40;
-  int   rd_gap = 0;
   int   recover = 0;
 
   always @(negedge clk) begin
     if (phase_left == 0) begin
       phase_left = $urandom_range(3000, 300);
       calm_phase = $urandom_range(1) == 0;
+      poll_phase = $urandom_range(2) == 0;
       error_odds = calm_phase ? 2000 : $urandom_range(200, 20);
     end
     phase_left--;
@@ -92,7 +94,6 @@ module tb_ring_fv;
     fw_rd     <= 1'b0;
     fw_rd_all <= $urandom_range(3) == 0;
     fw_clear  <= 1'b0;
-    rd_gap = (rd_gap > 0) ? rd_gap - 1 : 0;
     if ((!u_harness.ctrl_enable || u_harness.stopped_q) && u_harness.rd_q != '0) begin
       fw_rd     <= 1'b1;
       fw_rd_all <= 1'b1;
@@ -107,9 +108,8 @@ module tb_ring_fv;
     end else if ($urandom_range(2999) == 0) begin
       fw_ctrl   <= 1'b1;
       fw_enable <= $urandom_range(1) == 0;
-    end else if (rd_gap == 0 && $urandom_range(5) == 0) begin
+    end else if (poll_phase || $urandom_range(5) == 0) begin
       fw_rd <= 1'b1;
-      rd_gap = calm_phase ? 3 : 0;
     end
 
     // slave channels

@@ -105,6 +105,7 @@ module cph_host
   logic        [IndexWidth-1:0]       ring_size;
   logic        [IndexWidth-1:0]       ring_rd;
   logic                               ring_rd_write;
+  logic                               ring_restart;
   logic        [IndexWidth-1:0]       ring_wr;
   logic        [IndexWidth-1:0]       ring_unread;
   logic        [  RecTypes-1:0][31:0] drop_count;
@@ -175,6 +176,7 @@ module cph_host
       .ring_size_o     (ring_size),
       .ring_rd_o       (ring_rd),
       .ring_rd_write_o (ring_rd_write),
+      .ring_restart_i  (ring_restart),
       .ring_wr_i       (ring_wr),
       .drop_count_i    (drop_count),
       .coal_threshold_o(coal_threshold),
@@ -220,6 +222,7 @@ module cph_host
       .ctrl_write_i (ctrl_write),
       .ctrl_enable_i(ctrl_enable_write),
       .ctrl_enable_o(ctrl_enable),
+      .restart_o    (ring_restart),
       .error_flag_i (status[StRingError]),
       .base_i       (ring_base),
       .size_i       (ring_size),

@@ -58,6 +58,7 @@ module cph_host_regs
     output logic [IndexWidth-1:0]       ring_size_o,
     output logic [IndexWidth-1:0]       ring_rd_o,
     output logic                        ring_rd_write_o,
+    input  logic                        ring_restart_i,
     input  logic [IndexWidth-1:0]       ring_wr_i,
     input  logic [  RecTypes-1:0][31:0] drop_count_i,
     output logic [          31:0]       coal_threshold_o,
@@ -465,6 +466,9 @@ module cph_host_regs
       end
       if (cmd_reject) begin
         cmd_err_q <= {2'b00, cmd_chan, pwdata_i[3:0], check_q};
+      end
+      if (ring_restart_i) begin
+        ring_rd_q <= '0;
       end
     end
   end

@@ -14,6 +14,7 @@ module cph_host_ring
     input  logic                        ctrl_write_i,
     input  logic                        ctrl_enable_i,
     output logic                        ctrl_enable_o,
+    output logic                        restart_o,
     input  logic                        error_flag_i,
     input  logic [          63:0]       base_i,
     input  logic [IndexWidth-1:0]       size_i,
@@ -81,6 +82,7 @@ module cph_host_ring
   logic signed [    IndexWidth:0] room_diff_q;
   index_t                         free_q;
   logic        [             1:0] holdoff_q;
+  logic        [             1:0] rd_wait_q;
   logic signed [    IndexWidth:0] unread_diff_q;
   index_t                         unread_q;
   logic                           set_active_q;
@@ -115,6 +117,7 @@ module cph_host_ring
   logic        [7:0] need;
   logic              fits;
   logic              accept;
+  logic              room_known;
   logic              decide;
   logic              offer_fire;
   logic              push;
@@ -127,7 +130,8 @@ module cph_host_ring
   assign need        = (rec_i.first && (rec_i.count != '0)) ? rec_i.count : 8'd1;
   assign fits        = !size_small_q && ({{(IndexWidth - 8) {1'b0}}, need} <= free_q);
   assign accept      = in_set ? (set_accept_q && running) : (running && fits);
-  assign decide      = !restart_q && (in_set || !running || (holdoff_q == '0));
+  assign room_known  = (holdoff_q == '0) && (fits || (rd_wait_q == '0));
+  assign decide      = !restart_q && (in_set || !running || room_known);
   assign rec_ready_o = decide && (!accept || (buf_count_q < 2'(BufferDepth)));
   assign offer_fire  = rec_valid_i && rec_ready_o;
   assign push        = offer_fire && accept;
@@ -162,6 +166,7 @@ module cph_host_ring
   // responses
   logic        b_fire;
   logic        b_ok;
+  logic        b_fail;
   logic        b_drop;
   logic        b_error;
   type_index_t b_type;
@@ -172,8 +177,9 @@ module cph_host_ring
   assign b_ok    = !bresp_i[1];
   assign b_type  = track_type_q[track_rd_q];
   assign b_hold  = track_hold_q[track_rd_q];
+  assign b_fail  = b_fire && !b_ok;
   assign b_drop  = b_fire && (stop_q || !b_ok);
-  assign b_error = b_fire && !stop_q && !b_ok;
+  assign b_error = b_fail && !stop_q;
   assign idle    = (buf_count_q == '0) && (outstanding_q == '0) && !awvalid_q;
 
   // pointer steps
@@ -200,6 +206,7 @@ module cph_host_ring
       wr_q         <= '0;
       seq_q        <= '0;
       holdoff_q    <= '0;
+      rd_wait_q    <= '0;
       set_active_q <= 1'b0;
       set_accept_q <= 1'b0;
     end else begin
@@ -207,7 +214,8 @@ module cph_host_ring
         ctrl_q <= ctrl_enable_i;
       end
 
-      if (b_error) begin
+      // an error response drained after the enabling write keeps the ring stopped
+      if (b_fail) begin
         restart_q <= 1'b0;
       end else if (ctrl_write_i && !ctrl_enable_i) begin
         restart_q <= 1'b0;
@@ -221,10 +229,14 @@ module cph_host_ring
         holdoff_q <= holdoff_q - 1'b1;
       end
 
-      // A new read index reaches free_q two cycles later, so decisions wait
-      // for it rather than drop a record that would now fit.
-      if (rd_write_i) begin
-        holdoff_q <= HoldoffCycles;
+      // A new read index reaches free_q two cycles later. A record that does not fit waits for it
+      // rather than be dropped, but writes during the wait do not extend it, so that firmware
+      // writing RING_RD in every APB access cannot hold records off. The stale room is never more
+      // than the real room, because RING_RD only moves towards RING_WR while the ring runs.
+      if (rd_wait_q != '0) begin
+        rd_wait_q <= rd_wait_q - 1'b1;
+      end else if (rd_write_i) begin
+        rd_wait_q <= HoldoffCycles;
       end
 
       // accepted records
@@ -304,6 +316,12 @@ module cph_host_ring
         unread_q <= index_t'(unread_diff_q + $signed({1'b0, size_q}));
       end else begin
         unread_q <= index_t'(unread_diff_q);
+      end
+
+      // both indices return to zero at a restart
+      if (restart) begin
+        unread_diff_q <= '0;
+        unread_q      <= '0;
       end
     end
   end
@@ -409,10 +427,11 @@ module cph_host_ring
   end
 
   assign ctrl_enable_o = ctrl_q;
+  assign restart_o     = restart;
   assign wr_o          = wr_q;
   assign unread_o      = unread_q;
   assign drop_count_o  = drop_count_q;
-  assign error_o       = b_error;
+  assign error_o       = b_fail;
   assign drop_o        = offer_drop || discard || b_drop;
 
   // axi handshakes
@@ -428,6 +447,7 @@ module cph_host_ring
   `CPH_ASSERT(BeatZeroAtIdle, (buf_count_q == '0) |-> (beat_q == '0))
   `CPH_ASSERT(NoIssueStopped, aw_commit |-> !stop_q)
   `CPH_ASSERT(NoPushStopped, push |-> running)
+  `CPH_ASSERT(RdWaitLimit, rd_wait_q <= HoldoffCycles)
 
   // record stream
   `CPH_ASSUME(SetOrdered, (rec_valid_i && set_active_q) |-> !rec_i.first)
