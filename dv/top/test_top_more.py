@@ -5,12 +5,12 @@ from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
 import cph_acq
 import cph_records
 from cph_bench import PERIOD_NS, Bench, check, compare_dumps, dumps_by_channel, run_model
-from cph_cases import FAST_CA, FAST_L5, ca, l2c, l5
+from cph_cases import FAST_CA, FAST_L5, ca, l2c, l5, mixed_channels
 from cph_chan import Update
 from cph_codes import CA_G2_DELAY, SIG_CA, ca_g2_init
 from cph_driver import (OP_ACQ, OP_ACQ_ABORT, REG, ST_ACQ_DONE, ST_AGC, ST_CMD_ERROR,
-                        ST_DUMP_LOST, ST_MARK, ST_OVERRUN, ST_RECORD, ST_TIC, ST_TIC_SKIP, cmd_word,
-                        slew_words)
+                        ST_DUMP_LOST, ST_MARK, ST_OVERRUN, ST_RECORD, ST_RING_DROP, ST_TIC, ST_TIC_SKIP,
+                        cmd_word, slew_words)
 from cph_synth import Satellite, carr_fcw, code_fcw, random_samples, synthesize
 
 MARK_SATURATION = 255
@@ -423,6 +423,100 @@ async def test_clear_after_ring_rd(dut):
             problems.append(f"clear {done[1] - done[0]} cycles after RING_RD left STATUS {status:#x}")
             await drv.write(REG["STATUS"], 1 << ST_RECORD)
     check(problems, bench.log)
+
+
+@cocotb.test()
+async def test_ring_rd_every_access(dut):
+    """RING_RD written in every APB access for 10,000 cycles while dump, TIC and acquisition records flow."""
+    bench = Bench(dut, seed=62)
+    await bench.start()
+    drv = bench.drv
+    samples_i, samples_q = random_samples(169_000, seed=62)
+    bench.load(samples_i, samples_q)
+    await bench.ring()
+    await bench.play()
+    await bench.wait_sample(100)
+
+    # capture, then a search of one Doppler bin whose record is taken 64,380 cycles after the capture
+    step = cph_acq.doppler_fcw(500.0)
+    search = dict(g2=ca_g2_init(CA_G2_DELAY[11]), dopp_start=step, dopp_step=step, dopp_count=1,
+                  coh=0, ncoh=1, shift=1)
+    await drv.acq(band=0, capture=True, **search)
+    await bench.cycles(100)
+    capture_start = await drv.reg("ACQ_CAP_LO") | (await drv.reg("ACQ_CAP_HI")) << 32
+    record_due = bench.strobe_cycle(capture_start + 160_000) + 16 * 4000 + 380
+    window_start = record_due - 4000
+    window_sample = (window_start - bench.first_strobe) // bench.spacing
+
+    # dumps of twelve channels and a TIC set every 400 samples from shortly before the window
+    await bench.wait_sample(window_sample - 3000)
+    cfgs = mixed_channels(np.random.default_rng(62), count=12)
+    starts = {}
+    for chan, cfg in enumerate(cfgs):
+        starts[chan] = bench.sample_seeing(await drv.chan_open(chan, cfg), chan)
+    tics = list(range(window_sample - 1000, samples_i.shape[0], 400))
+    await drv.tic(400, tics[0])
+    records = await drv.read_records()
+
+    await drv.wait_cycle(window_start)
+    window_from = await drv.reg("RING_WR")
+    done = await bench.apb_writes([(REG["RING_RD"], drv.ring_rd)] * 5000)
+    window_to = await drv.reg("RING_WR")
+    problems = []
+    if any(b - a != 2 for a, b in zip(done, done[1:])):
+        problems.append("RING_RD writes not back to back")
+    in_window = []
+    index = window_from
+    while index != window_to:
+        in_window.append(cph_records.decode(cph_records.parse(drv.ring_slot(index))))
+        index = (index + 1) % drv.ring_size
+    kinds = {kind.__name__: sum(isinstance(r, kind) for r in in_window)
+             for kind in (cph_records.DumpRecord, cph_records.TicRecord, cph_records.MeasRecord,
+                          cph_records.AcqRecord)}
+    bench.log.info("RING_RD written from cycle %d to %d, acquisition record due in cycle %d, "
+                   "records visible meanwhile: %s", done[0], done[-1], record_due, kinds)
+    if not all(kinds.values()):
+        problems.append(f"records made visible while RING_RD was written: {kinds}")
+
+    await bench.wait_play_done()
+    records += await drv.read_records()
+    decoded = [cph_records.decode(r) for r in records]
+
+    # dumps
+    seen = dumps_by_channel(decoded)
+    for chan, cfg in enumerate(cfgs):
+        problems += compare_dumps(bench.log, chan, run_model(bench, chan, cfg, starts[chan]).dumps,
+                                  seen.get(chan, []))
+
+    # TIC sets
+    marks = [r for r in decoded if isinstance(r, cph_records.TicRecord)]
+    meas = [r for r in decoded if isinstance(r, cph_records.MeasRecord)]
+    if [m.rx_time for m in marks] != tics or any(m.count != 13 for m in marks):
+        problems.append(f"TIC records at {[m.rx_time for m in marks]}, expected {tics}")
+    for chan, cfg in enumerate(cfgs):
+        snaps = run_model(bench, chan, cfg, starts[chan], tics=tics).snaps
+        got = [r for r in meas if r.chan == chan]
+        if len(got) != len(tics):
+            problems.append(f"ch{chan}: {len(got)} measurement records, expected {len(tics)}")
+        for snap, record in zip(snaps, got):
+            want = cph_records.expected_meas(snap, record.tic_index)
+            fields = ("rx_time", "chip", "code_frac", "epoch", "carr_cycles", "carr_phase", "code_fcw",
+                      "carr_fcw")
+            if ([getattr(record, f) for f in fields] != [getattr(want, f) for f in fields]
+                    or record.flags & 3 != want.flags):
+                problems.append(f"ch{chan}: meas {record} expected {want}")
+
+    # acquisition
+    snap_i, snap_q = cph_acq.decimate(samples_i[:, 0], samples_q[:, 0], capture_start, 1)
+    expected = cph_acq.search(snap_i, snap_q, search["g2"], step, step, 1, capture_start=capture_start)
+    problems += compare_acq(bench.log, expected, acq_records(records))
+
+    drops = [await drv.reg(name) for name in ("DROP_DUMP", "DROP_MEAS", "DROP_ACQ", "DROP_MARK")]
+    status = await drv.reg("STATUS")
+    skipped = await drv.reg("TIC_SKIPPED")
+    if any(drops) or skipped or status & (1 << ST_RING_DROP | 1 << ST_TIC_SKIP | 1 << ST_DUMP_LOST):
+        problems.append(f"drops {drops}, TICs skipped {skipped}, STATUS {status:#x}")
+    check(problems, bench.log, 12)
 
 
 # PPS

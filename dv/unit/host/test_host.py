@@ -3,7 +3,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, ClockCycles
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiWriteBus, AxiRamWrite
@@ -226,14 +226,23 @@ class StreamSource:
 
 
 class FaultyRam(AxiRamWrite):
-    """AxiRam write side that answers SLVERR for the record at a chosen address."""
+    """AxiRam write side that answers SLVERR for the record at a chosen address.
+
+    A held record (address, event) waits for the event before it fails, and every burst behind it waits too.
+    """
 
     fail_address = None
+    held = None
 
     async def _write(self, address, data):
         if self.fail_address is not None and address == self.fail_address:
             self.fail_address = None
             raise ValueError("injected fault")
+        if self.held is not None and address == self.held[0]:
+            event = self.held[1]
+            self.held = None
+            await event.wait()
+            raise ValueError("injected fault after a hold")
         await super()._write(address, data)
 
 
@@ -932,6 +941,114 @@ async def test_error_in_tic_set(dut):
     check(await env.read(RING_WR) == 4, "ring running after restart")
     check_ring(env, again + [dump_beats(6, 2)])
     check(env.aw_log[-4:] == [RING_BASE + 64 * k for k in range(4)], "issue pointer back at slot 0")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_ring_rd_every_access(dut):
+    env = Env(dut)
+    await env.start()
+    await env.ring_setup(16)
+
+    # a TIC set and single records offered while firmware writes RING_RD in every access
+    tic_records, tic_streams = tic_set(2, [4, 8])
+    first = [acq_record(k) for k in range(3)]
+    for word in tic_streams:
+        env.tic.send(word)
+    env.mark.send(single(mark_record(0)))
+    for beats in first:
+        env.acq.send(single(beats))
+    done = await env.pin_access([(True, RING_RD, 0)] * 200)
+    check(all(b[0] - a[0] == 2 for a, b in zip(done, done[1:])), "RING_RD written in every access")
+    check(len(env.aw_log) == 7, f"{len(env.aw_log)} of 7 records issued while RING_RD was written")
+
+    # the full ring drops while RING_RD is written
+    more = [acq_record(10 + k) for k in range(10)]
+    for beats in more:
+        env.acq.send(single(beats))
+    await env.pin_access([(True, RING_RD, 0)] * 200)
+    check(env.acq.idle(), "records still offered after 200 RING_RD writes")
+    check(len(env.aw_log) == 15, f"{len(env.aw_log)} of 15 records issued while RING_RD was written")
+    await env.settle()
+    check(await env.drops() == [0, 0, 2, 0], "two records dropped on the full ring")
+    check(await env.read(RING_WR) == 15, "a ring of 16 holds 15 records")
+    check_ring(env, tic_records + [mark_record(0)] + first + more[:8])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_enable_clears_indices(dut):
+    env = Env(dut)
+    await env.start()
+    await env.ring_setup(8)
+    await env.write(COAL_THRESHOLD, 1)
+    for k in range(5):
+        env.acq.send(single(acq_record(k)))
+    await env.settle()
+    check(await env.read(RING_WR) == 5, "five records written")
+    await env.write(RING_RD, 3)
+
+    # enabling sets both indices to zero and leaves no unread record
+    await env.write(CTRL, 0)
+    await env.write(CTRL, 1)
+    await ClockCycles(dut.clk, 4)
+    check(await env.read(RING_RD) == 0, "RING_RD cleared by enable")
+    check(await env.read(RING_WR) == 0, "RING_WR cleared by enable")
+    await env.write(STATUS, 1 << ST_RECORD)
+    await ClockCycles(dut.clk, 10)
+    check(not (await env.read(STATUS)) >> ST_RECORD & 1, "record bit set with no unread record")
+
+    records = [acq_record(20 + k) for k in range(7)]
+    for beats in records:
+        env.acq.send(single(beats))
+    await env.settle()
+    check(await env.read(RING_WR) == 7, "a ring of 8 holds 7 records after the enable")
+    check(await env.drops() == [0, 0, 0, 0], "no drops after the enable")
+    check_ring(env, records)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_error_after_clear(dut):
+    env = Env(dut)
+    await env.start(faulty=True)
+    await env.ring_setup(64)
+    await env.write(IRQ_ENABLE, 1 << ST_RING_ERROR)
+
+    # four bursts outstanding, the second fails and the fourth fails later
+    env.ram.b_channel.pause = True
+    env.ram.fail_address = (RING_BASE + 64) % env.ram.size
+    fourth = Event()
+    env.ram.held = ((RING_BASE + 64 * 3) % env.ram.size, fourth)
+    for k in range(4):
+        env.acq.send(single(acq_record(k)))
+    await ClockCycles(dut.clk, 100)
+    check(len(env.aw_log) == 4, f"{len(env.aw_log)} bursts outstanding")
+    release(env.ram.b_channel)
+    await ClockCycles(dut.clk, 20)
+    check((await env.read(STATUS)) >> ST_RING_ERROR & 1, "first error response")
+    check(await env.read(RING_WR) == 1, "write index stops before the failed record")
+
+    # firmware clears the bit and enables while the fourth response is still held
+    await env.write(STATUS, 1 << ST_RING_ERROR)
+    await ClockCycles(dut.clk, 2)
+    check(await env.irq() == 0, "interrupt cleared")
+    await env.write(CTRL, 1)
+    fourth.set()
+    await ClockCycles(dut.clk, 20)
+    check((await env.read(STATUS)) >> ST_RING_ERROR & 1, "a later error response sets the bit again")
+    check(await env.irq() == 1, "interrupt raised again")
+
+    # the ring stays stopped until the bit is cleared again
+    env.acq.send(single(acq_record(9)))
+    await env.settle()
+    check(await env.read(RING_WR) == 1, "ring stopped after the drained error")
+    check(await env.drops() == [0, 0, 4, 0], "three failed or drained records and one offered while stopped")
+    await env.write(STATUS, 1 << ST_RING_ERROR)
+    await env.write(CTRL, 1)
+    await ClockCycles(dut.clk, 4)
+    check(await env.read(RING_WR) == 0, "write index cleared on restart")
+    env.acq.send(single(acq_record(30)))
+    await env.settle()
+    check(await env.read(RING_WR) == 1, "ring running after the restart")
+    check_ring(env, [acq_record(30)])
 
 
 @cocotb.test(timeout_time=800, timeout_unit="us")
