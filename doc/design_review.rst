@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. Each fault below was shown with a concrete case and the plan was changed. A second reading of
 the plan and the requirements found the cases R1 to R5, and a review of the tracking loops at code
-level, with their coherent lengths, found R6 to R9. The last column names the test or run that
+level, with their coherent lengths, found R6 to R9. A review of the record path against firmware that
+polls the ring found R10 to R12. The last column names the test or run that
 covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>``,
 ``dv/top`` (``top``) or ``dv/track`` (``track``).
 
@@ -132,3 +133,18 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - medium
      - The specification limits Bn T to 0.2 for the PLL, 0.1 for the FLL and 0.05 for the DLL.
      - ``loop::test_stability_limits``
+   * - R10
+     - Firmware polling the ring wrote ``RING_RD`` in every APB access. Each write restarted the two-cycle wait for the new free count, so no record outside a TIC set was ever decided, dump records were lost in the mailbox and TICs were skipped.
+     - high
+     - A ``RING_RD`` write no longer holds off a record that fits. A record that does not fit waits at most two cycles for the new count, and writes during the wait do not extend it.
+     - ``host::test_ring_rd_every_access``, ``top::test_ring_rd_every_access``, ``make formal`` (``formal/ring``), ``host::ring``
+   * - R11
+     - Ring enabled again after firmware had consumed records up to ``RING_RD`` = 3 of 8. ``RING_WR`` returned to 0 but ``RING_RD`` kept 3, so the ring showed five unread records, set the record bit and took two records before it reported full.
+     - medium
+     - The restart sets ``RING_RD`` and the unread count to 0 together with ``RING_WR``.
+     - ``host::test_enable_clears_indices``
+   * - R12
+     - SLVERR on the second of four outstanding bursts, firmware clears the ring-error bit and enables the ring, and the fourth burst also fails. Only the first response set the bit, and the ring restarted with the later error unseen.
+     - medium
+     - Every error response sets the bit, and one that arrives while an enable waits for the drain cancels the enable.
+     - ``host::test_error_after_clear``

@@ -436,7 +436,7 @@ Global registers
      - ``CTRL``
      - RW
      - 0
-     - [0] ring enable. Writing 1 while it is 0 resets the write index, the issue pointer and the sequence number and clears a ring stop
+     - [0] ring enable. Writing 1 while it is 0 or while the ring is stopped restarts the ring (see `The ring`_)
    * - 0x008
      - ``STATUS``
      - W1C
@@ -491,7 +491,7 @@ Global registers
      - ``RING_RD``
      - RW
      - 0
-     - read index, written by firmware after it has consumed records
+     - read index, written by firmware after it has consumed records. Set to 0 when the ring restarts
    * - 0x034
      - ``COAL_THRESHOLD``
      - RW
@@ -987,6 +987,13 @@ then dump records, which are served round robin over the engines and lowest slot
 A record that finds the ring full, disabled or stopped is dropped and counted by type. A TIC set is
 checked for room at its first record and is dropped whole if it does not fit.
 
+The room is taken from ``RING_RD`` as it was two cycles earlier, because the free count is computed in
+two register stages. A record that does not fit waits up to two cycles after a ``RING_RD`` write for
+the new value before it is dropped. Writes during that wait do not extend it, so records keep moving
+when firmware writes ``RING_RD`` in every APB access. While the ring is enabled, firmware moves
+``RING_RD`` only towards ``RING_WR``. A value behind the previous one can let a record overwrite a
+slot that firmware has just declared unread.
+
 An SLVERR or DECERR response stops the issue of new bursts. The outstanding responses are drained.
 The failing record and every record issued after it are counted as dropped by type, the rest of a TIC
 set in progress is dropped, and the issue pointer returns to the write index. Records of that set that
@@ -994,6 +1001,13 @@ landed before the error are never made visible and are not counted. Records offe
 drains are held until the ring is stopped and then dropped. The ring stays stopped,
 with the ring-error status bit set, until firmware clears that bit and writes ``CTRL`` bit 0 to 1
 again (after a 0 or directly).
+
+Every SLVERR or DECERR response sets the ring-error bit, including the responses drained after the
+first, so the bit can set again after firmware has cleared it. The restart waits until no burst is
+outstanding, and an error response in that time cancels it and leaves the ring stopped. The restart
+sets ``RING_WR``, ``RING_RD``, the unread count, the issue pointer and the sequence number to 0 and
+clears the drop counters. A ``RING_RD`` write between the ``CTRL`` write and the restart is
+overwritten. With no burst outstanding the restart follows the ``CTRL`` write by one cycle.
 
 Requests that meet
 ------------------
@@ -1026,6 +1040,10 @@ Requests that meet
      - the bit stays set
    * - a write of ``RING_RD`` and the coalescing timer expiring
      - the timer restarts and the record bit is not set in that cycle by the timer
+   * - a write of ``RING_RD`` and the ring restart
+     - ``RING_RD`` is set to 0
+   * - an SLVERR or DECERR response and the ``CTRL`` write that enables the ring
+     - the ring stays stopped with the ring-error bit set
    * - an ACQ command and a running search
      - the command is rejected with the busy error
    * - a TIC command and a TIC sample

@@ -52,7 +52,7 @@ its properties also run as concurrent assertions in Verilator.
        ``WriteHasRecord``); ``RING_WR`` passes a record only after the OKAY of its own burst
        (``WrAfterOkay``, ``WrMovesOnOkay``); a TIC set becomes visible whole or not at all, also
        after an SLVERR inside it (``SetWhole``). While the memory keeps up (ready channels, each
-       response within 8 cycles, ``RING_RD`` written at most every third cycle), an offered record is
+       response within 8 cycles, ``RING_RD`` written in any APB access), an offered record is
        accepted or dropped after at most 29 cycles of waiting and its burst address is on the bus
        within 4 cycles of acceptance (``DecideBound``, ``IssueBound``).
      - unbounded by k-induction (smtbmc with bitwuzla) at depth 4 at ring sizes 8 and 4 with
@@ -61,7 +61,7 @@ its properties also run as concurrent assertions in Verilator.
 
 The record harness varies only the tag, type, channel, flags, sequence and beat-index fields of a
 record, and resets only at the start. Its firmware model clears ``RING_RD`` before it enables the
-ring.
+ring and writes the same value again until the first record of the new period.
 
 Scenarios
 ---------
@@ -148,6 +148,15 @@ Scenarios
    * - Responses still outstanding after the error are drained and counted as dropped
      - ``host::test_error_in_tic_set``, ``top::test_error_in_tic_set``
      - ``ErrorDrain`` (``cph_host_ring``)
+   * - Firmware writes ``RING_RD`` in every APB access while dump, TIC and acquisition records flow
+     - ``host::test_ring_rd_every_access``, ``top::test_ring_rd_every_access``, ``host::ring``
+     -
+   * - Enabling the ring sets ``RING_WR``, ``RING_RD`` and the unread count to 0
+     - ``host::test_enable_clears_indices``
+     -
+   * - An error response drained after firmware cleared the ring-error bit sets it again and cancels a waiting enable
+     - ``host::test_error_after_clear``
+     -
    * - The unread count reaches the coalescing threshold before the timeout
      - ``host::test_coalescing``, ``top::test_coalescing``
      - ``CoalesceThreshold`` (``cph_host_irq``)

@@ -138,7 +138,5 @@ delays of 30% of the period (maximum) and 2% (minimum) on every port.
 | C/N0 at coherent lengths of 10 and 20 ms reads 0.3 to 0.4 dB below a model of the estimator on the same sums | seen in the loop testbench, not checked by a test |
 | L5 reaches NH20 sync about 20 dumps after the seed, before the narrow 1 ms loop has removed the FLL's start-up error, so the first long dumps swing up to 0.13 cycle | no slip; the long-length jitter of L5 is measured after the first 100 long dumps |
 | Before the long coherent length the loop runs at a realized bandwidth below the programmed one (5.24 Hz for 10 Hz at 20 ms) | the scaled coefficients keep the analog prototype but not the z-domain correction of the long interval |
-| `RING_RD` is not cleared when the ring is enabled, and the ring-error status bit is set by the first error response only | the specification does not say what enabling does to `RING_RD`; the record-path proof's firmware model clears it first. The status behaviour was seen in the RTL and not tested |
-| `RING_RD` written every second cycle holds off the decision on records outside a TIC set | the progress bound of the record-path proof holds for writes at most every third cycle |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | One planted fault is waived and two are proved equivalent | m10 pads bits that only an illegal secondary index reaches (reason in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, proved by eqy |
