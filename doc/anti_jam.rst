@@ -75,7 +75,8 @@ frame and produces no output strobe.
 Accepted strobes are numbered from 0 after reset. Accepted strobe ``f`` starts frame ``f``. In frame
 ``f`` every stage of every band processes one sample, as listed below, and all its state advances by
 one sample. Stages never depend on each other within a frame, so the order in which the hardware
-works through a frame is free.
+works through a frame is free. A stage whose sample number is negative processes a zero sample that
+is neither clipped, hit nor blanked, because every sample register resets to zero.
 
 .. list-table::
    :header-rows: 1
@@ -317,8 +318,8 @@ the statistics sets.
 Gain and requantization
 -----------------------
 
-Each band has an 8-bit gain code ``k``. Its shift is ``g_s = 15 - (k >> 4)`` and its mantissa is
-``g_m = MANTISSA[k & 15]`` from this table, which is ``round(128 * 2^(j/16))``:
+Each band has an 8-bit gain code ``k``, which resets to 160. Its shift is ``g_s = 15 - (k >> 4)``
+and its mantissa is ``g_m = MANTISSA[k & 15]`` from this table, which is ``round(128 * 2^(j/16))``:
 
 .. code-block:: text
 
@@ -330,9 +331,11 @@ So one code step is 0.376 dB. For the section 2 output ``y`` (per component) wit
 
    o = b ? 0 : sat(rnd(y * g_m, 10 + g_s), 4)
 
-The gain loop counts, over non-blanked samples only, the components with ``|o| >= mag_threshold``.
-After ``2^gw`` non-blanked samples it compares the count ``c`` with ``T = target << (gw - 7)``
-(``target`` is the fraction in units of 1/256 of the ``2^(gw+1)`` components):
+The gain loop counts non-blanked samples and, over them only, the components with
+``|o| >= mag_threshold``. After any non-blanked sample that leaves the sample count at ``2^gw`` or
+more (more is possible after a commit that lowers ``gw``), it compares the component count ``c`` with
+``T = target << (gw - 7)`` (``target`` is the fraction in units of 1/256 of the ``2^(gw+1)``
+components):
 
 .. code-block:: text
 
@@ -352,8 +355,10 @@ Configuration and commits
 
 Band configuration registers are staging registers. Reading one returns the staged value. A write
 to ``COMMIT`` makes the staged configuration of each band named in its mask active from the first
-frame whose accepted strobe comes after the cycle of the write's access phase. A band never runs with
-half a configuration, and a commit never changes ``LATENCY``.
+frame whose accepted strobe comes after the cycle of the write's access phase. The values that become
+active are those staged at the end of the cycle of that frame's accepted strobe. Commits written before
+the same frame add up, and ``LOAD_GAIN`` applies to the bands of the commits that set it. A band never
+runs with half a configuration, and a commit never changes ``LATENCY``.
 
 A commit keeps all state, with these exceptions, each applied before the frame processes:
 
@@ -382,7 +387,9 @@ frame the whole set is latched at once, in the cycle ``a + 24`` of that frame's 
 the output index of the frame in ``STATS_INDEX``, and ``STATS_SEQ`` increments and ``STATS_READY``
 sets in the same cycle. The set holds until the next window's end, so firmware reads a consistent set
 by checking that ``STATS_SEQ`` did not change over its reads. A write to ``STATS_WINDOW`` restarts the
-window from the next frame. The first window starts at frame 0.
+window with the new ``w`` from the first frame whose accepted strobe comes after the cycle of the
+write's access phase. The interrupted window is never latched and its samples are dropped. The first
+window starts at frame 0.
 
 Powers are reported as window means: input power ``(sum) >> w``, notch output power
 ``(sum) >> (w + 6)`` and output power ``(sum) >> (w - 8)`` (8 fractional bits), each saturated to 32
@@ -392,9 +399,10 @@ bits. ``BLANK_FRAC`` sets when a band's blanked count in the window just latched
 Registers
 ---------
 
-Every access takes a setup and an access cycle with no wait state. An unmapped address returns
-``pslverr_o`` and reads as zero, and so does a write to a read-only register. Byte strobes are
-ignored.
+Every access takes a setup and an access cycle with no wait state. A read returns the value that the
+register holds in the setup cycle, and a write takes effect at the end of the access cycle. An
+unmapped address returns ``pslverr_o`` and reads as zero, and so does a write to a read-only
+register. Address bits 1:0, byte strobes and ``pprot_i`` are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -593,9 +601,11 @@ Units
      - APB slave, staging and commits, statistics window and latch, status and interrupt
 
 For accepted strobe ``f`` in cycle ``a``, ``cph_aj_in`` raises the frame pulse in cycle ``a + 1``.
-The register block presents the active configuration and the frame control (commit mask,
-``LOAD_GAIN``, last frame of a window) from cycle ``a + 2`` until the next frame's ``a + 2``. Each unit
-starts its frame in cycle ``a + 2``. A sample port between units is a register that changes once per
+The register block presents the active configuration and the frame control (commit mask, the bands
+that load their gain code, last frame of a window, window restart) from cycle ``a + 2`` until the next
+frame's ``a + 2``. The restart flag is set in the first frame after a write to ``STATS_WINDOW``, and
+each unit then clears its window sums before it processes that frame. Each unit starts its frame in
+cycle ``a + 2``. A sample port between units is a register that changes once per
 frame, between cycles ``a + 2`` and ``a + 9``, and its consumer takes it at ``a + 2`` of the next
 frame. The notch output is the exception: section 2 writes back as late as ``a + 18``, so
 ``cph_aj_notch`` presents the section 2 output that the gain stage needs in frame ``f`` (sample
