@@ -194,7 +194,7 @@ register writes do not disturb a running search.
      - receiver time of the first captured sample, zero after reset
    * - ``ACQ_CYCLES``
      - ``search_cycles``
-     - cycles from the first sample of the first pass to the cycle in which the last record is taken, counted while the search runs and held afterwards
+     - cycles from the first sample of the first pass to the cycle in which the last record is accepted, counted while the search runs and held afterwards. A record is accepted at its first beat read, or at its ready when the ring drops it
 
 ``done_o`` pulses for one cycle when ``busy`` falls, after a complete search and after an abort.
 
@@ -206,7 +206,7 @@ Capture takes 160,000 samples of the bus, 1.44 M cycles at nine cycles per sampl
 
    ``search_cycles`` = 16 · *D* · *L* + 380
 
-when records are taken at once. The 380 cycles are the drain of the last pass up to bin 3999, the
+when records are accepted at once. The 380 cycles are the drain of the last pass up to bin 3999, the
 magnitude and tracker pipelines, the divider and the record. The full search of 21 Doppler bins with
 1 ms coherent length and four non-coherent sums (*L* = 16,000) takes 5,376,380 cycles, under the
 limit of 5.5 M. With ``capture`` = 0 the first pass starts up to 4001 cycles after the command while

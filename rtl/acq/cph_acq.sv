@@ -216,9 +216,14 @@ module cph_acq #(
     end else begin
       done_q <= 1'b0;
 
-      // search time runs from the first sample of the first pass to the last record taken
+      // Search time runs from the first sample of the first pass to the acceptance of the last
+      // record, which is its first beat read, or its ready when the ring drops it.
       if (issue) begin
         counting_q <= 1'b1;
+      end
+      if (state_q == AcqFinish && rec_valid_q && rec_q[0][10+AcqFlagLast] &&
+          (rec_rd_i.valid || rec_ready_i)) begin
+        counting_q <= 1'b0;
       end
       if ((state_q == AcqSearch || state_q == AcqFinish) && (issue || counting_q)) begin
         search_cycles_q <= search_cycles_q + 1'b1;

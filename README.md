@@ -79,7 +79,7 @@ is listed under known issues, including a gate-level test with no recorded pass.
 | DLL code jitter, 35 to 50 dB-Hz (DLL 1 Hz, 1 chip) | within 15% of theory | within 14.9% (C/A at 44 dB-Hz), all other points within 9.1% | same tests |
 | 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,633 cycles, with the mailbox port held by record reads in random bursts | `make test`, `dv/unit/loop` test_jitter_ca |
 | coherent lengths of 5 and 20 ms (C/A) and 10 and 20 ms (L5) at 40 dB-Hz | lock held without a slip over 200 long dumps | no slip, jitter within 8.7% of theory at the programmed bandwidth; 20 ms C/A also closed-loop at the top level | `make test`, `dv/unit/loop` test_coherent_*, `dv/track` test_long_coherent_ca |
-| search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,390 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
+| search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
 | detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
 | synthesis, default build | 360 MHz at the slow corner | 818,578 cells, 126,467 µm², worst setup slack +398.6 ps at the slow corner (+927.2 ps after `repair_design`) and +1,457.1 ps at the fast corner, before placement | `make synth` |
