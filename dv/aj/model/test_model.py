@@ -1,0 +1,385 @@
+import numpy as np
+import pytest
+
+import aj_model as am
+import aj_signals as sig
+from aj_model import LATENCY, Block, env, rnd, sat
+
+OFF = dict(dc_en=0, blank_en=0, clip_blank=0, notch_en=0, gain_loop=0)
+
+
+def block(bands=(0,), load_gain=True, **fields):
+    model = Block(bands=bands)
+    for band in bands:
+        model.configure(band, **{**OFF, **fields})
+    model.commit(7, load_gain=load_gain)
+    return model
+
+
+def band0(samples_i, samples_q=None):
+    samples_i = np.asarray(samples_i, dtype=np.int64)
+    samples_q = np.zeros_like(samples_i) if samples_q is None else np.asarray(samples_q, dtype=np.int64)
+    adc_i = np.zeros((samples_i.size, 3), dtype=np.int64)
+    adc_q = np.zeros((samples_i.size, 3), dtype=np.int64)
+    adc_i[:, 0] = samples_i
+    adc_q[:, 0] = samples_q
+    return adc_i, adc_q
+
+
+def complex_band0(signal):
+    samples_i, samples_q = sig.quantize(signal)
+    return band0(samples_i, samples_q)
+
+
+# arithmetic rules
+
+def test_rounding_and_saturation():
+    assert rnd(5, 1) == 3
+    assert rnd(-5, 1) == -2
+    assert rnd(-3, 1) == -1
+    assert rnd(0x17FFF, 16) == 1
+    assert rnd(0x18000, 16) == 2
+    assert rnd(-0x8000, 16) == 0
+    assert rnd(-0x8001, 16) == -1
+    assert sat(2048, 12) == 2047
+    assert sat(-2049, 12) == -2048
+    assert sat(-2048, 12) == -2048
+    assert am.z18(1 << 25) == (1 << 17) - 1
+    assert am.z18(-(1 << 25)) == -(1 << 17)
+    assert am.z18(0x17F) == 1 and am.z18(0x180) == 2
+
+
+def test_envelope():
+    assert env(3, -4) == 5
+    assert env(-4, 3) == 5
+    assert env(-2048, -2048) == 3072
+    assert env(0, -7) == 7
+    assert env(5, 5) == 7
+
+
+def test_gain_table():
+    assert am.MANTISSA == tuple(round(128 * 2 ** (j / 16)) for j in range(16))
+
+
+def test_gain_rounding_by_hand():
+    # code 160: shift 15 - 10 = 5, mantissa 128, so o = rnd((x << 3) * 128, 15) = x / 32 rounded
+    model = block(gain=160)
+    inputs = [15, 16, -16, -17, 48, 1000, -1000]
+    result = model.run(*band0(inputs + [0] * LATENCY))
+    assert result.out_i[LATENCY:, 0].tolist() == [0, 1, 0, -1, 2, 7, -8]
+
+
+# dc removal
+
+def test_dc_first_samples_by_hand():
+    band = am.Band(0)
+    cfg = am.BandConfig.from_words(am.band_words(dc_shift=16))
+    out = band.stage_input([100, 100, 100], [-100, 0, 0], cfg)
+    # D steps 0, 100, 199, 298 on I and 0, -100, -100, -100 on Q, all below half an LSB
+    assert [o[:2] for o in out] == [(100, -100), (100, 0), (100, 0)]
+    assert (band.dc_i, band.dc_q) == (298, -100)
+
+
+def test_dc_removal_converges():
+    rng = np.random.default_rng(4)
+    count = 40000
+    samples_i = np.round(300 + 20 * rng.standard_normal(count)).astype(np.int64)
+    samples_q = np.round(-200 + 20 * rng.standard_normal(count)).astype(np.int64)
+    band = am.Band(0)
+    cfg = am.BandConfig.from_words(am.band_words(dc_shift=8))
+    out = np.asarray([s[:2] for s in band.stage_input(samples_i.tolist(), samples_q.tolist(), cfg)])
+    tail = out[count // 2:]
+    assert abs(tail[:, 0].mean()) < 1.0 and abs(tail[:, 1].mean()) < 1.0
+    assert abs(band.dc_i / 65536 - 300) < 5 and abs(band.dc_q / 65536 + 200) < 5
+
+
+# latency and pipeline
+
+MODES = {
+    "all off": {},
+    "dc": dict(dc_en=1),
+    "blanker": dict(blank_en=1, clip_blank=1),
+    "fixed": dict(blank_en=1, fixed_mode=1, fixed_threshold=4000),
+    "notch": dict(notch_en=7, min_dwell=65535),
+    "gain loop": dict(gain_loop=1),
+    "reset": {name: f[3] for name, f in am.BAND_FIELDS.items() if name != "gain"},
+}
+
+
+@pytest.mark.parametrize("mode", list(MODES))
+def test_latency_in_every_mode(mode):
+    model = block(gain=200, **MODES[mode])
+    samples = np.zeros(200, dtype=np.int64)
+    samples[60] = 400
+    result = model.run(*band0(samples))
+    nonzero = np.nonzero(result.out_i[:, 0])[0]
+    assert nonzero.size and nonzero[0] == 60 + LATENCY
+
+
+def test_first_outputs_after_reset_are_zero():
+    model = Block()
+    result = model.run(np.full((40, 3), 1500), np.full((40, 3), -1500))
+    assert not result.out_i[:LATENCY].any() and not result.out_q[:LATENCY].any()
+    assert result.out_i[LATENCY:].any()
+
+
+def test_split_runs_match_one_run():
+    rng = np.random.default_rng(5)
+    adc_i = rng.integers(-2048, 2048, size=(6000, 3))
+    adc_q = rng.integers(-300, 300, size=(6000, 3))
+    whole = Block().run(adc_i, adc_q)
+    model = Block()
+    cuts = [0, 1, 17, 255, 256, 1000, 4095, 4096, 6000]
+    parts = [model.run(adc_i[a:b], adc_q[a:b]) for a, b in zip(cuts[:-1], cuts[1:])]
+    assert np.array_equal(np.concatenate([p.out_i for p in parts]), whole.out_i)
+    assert np.array_equal(np.concatenate([p.out_q for p in parts]), whole.out_q)
+    assert [s.bands for p in parts for s in p.stats] == [s.bands for s in whole.stats]
+
+
+def test_commit_without_change_keeps_state():
+    rng = np.random.default_rng(6)
+    adc_i = rng.integers(-2048, 2048, size=(3000, 3))
+    adc_q = rng.integers(-2048, 2048, size=(3000, 3))
+    whole = Block().run(adc_i, adc_q)
+    model = Block()
+    first = model.run(adc_i[:1234], adc_q[:1234])
+    model.commit(7)
+    second = model.run(adc_i[1234:], adc_q[1234:])
+    assert np.array_equal(np.concatenate([first.out_i, second.out_i]), whole.out_i)
+
+
+def test_commit_reaches_each_stage_at_its_own_sample():
+    # LOAD_GAIN at frame F changes the gain stage from sample F - 15, which is output index F
+    model = block(gain=160)
+    samples = np.full(400, 40)
+    before = model.run(*band0(samples[:200]))
+    model.configure(0, gain=176)
+    model.commit(1, load_gain=True)
+    after = model.run(*band0(samples[200:]))
+    out = np.concatenate([before.out_i[:, 0], after.out_i[:, 0]])
+    # 320 * 128 / 2^15 = 1.25 and 320 * 128 / 2^14 = 2.5
+    assert out[199] == 1 and out[200] == 3
+    assert before.gain[-1, 0] == 160 and after.gain[0, 0] == 176
+
+
+# pulse blanker
+
+def blank_positions(result):
+    # every output of a constant input is nonzero unless the sample is blanked
+    return np.nonzero(result.out_i[LATENCY:, 0] == 0)[0]
+
+
+@pytest.mark.parametrize("pre,post", [(0, 0), (2, 8), (8, 255), (12, 3)])
+def test_hit_blanks_pre_to_post(pre, post):
+    model = block(gain=200, blank_en=1, fixed_mode=1, fixed_threshold=1000, pre=pre, post=post)
+    samples = np.full(800, 300)
+    samples[400] = 1500
+    result = model.run(*band0(samples))
+    low = 400 - min(pre, am.MAX_PRE)
+    high = 400 + post
+    assert blank_positions(result)[:1].tolist() == [low]
+    assert blank_positions(result).tolist() == list(range(low, high + 1))
+    assert result.stats == []
+
+
+def test_run_bound_and_continuous():
+    max_run = 50
+    model = block(gain=200, blank_en=1, fixed_mode=1, fixed_threshold=1000, pre=2, post=4, max_run=max_run)
+    samples = np.full(1000, 300)
+    samples[300:600] = 1500
+    result = model.run(*band0(samples))
+    # hits 300 .. 300 + max_run - 2, so blanking from 298 to the last hit plus post
+    assert blank_positions(result).tolist() == list(range(298, 300 + max_run - 2 + 4 + 1))
+    assert result.continuous == [(300 + max_run - 1 + am.ENTRY_LAG, 0)]
+    assert model.status >> am.ST_CONTINUOUS & 1
+
+
+def test_adaptive_floor_reseeded_ends_a_steady_run():
+    model = block(gain=200, blank_en=1, factor=0x50, floor_shift=4, pre=0, post=0, max_run=100)
+    samples = np.full(3000, 40)
+    samples[1500:] = 1200
+    result = model.run(*band0(samples))
+    blanked = blank_positions(result)
+    assert blanked.tolist() == list(range(1500, 1500 + 99))
+    assert model.bands[0].floor == 1200 << 8 or abs(model.bands[0].floor - (1200 << 8)) < 256
+
+
+@pytest.mark.parametrize("gap,pulses", [(31, 1), (32, 2)])
+def test_pulse_holdoff(gap, pulses):
+    model = block(gain=200, blank_en=1, fixed_mode=1, fixed_threshold=1000)
+    model.write(am.GLOBAL_REGS["STATS_WINDOW"][0], 8)
+    samples = np.full(256, 300)
+    samples[[40, 41, 42 + gap, 43 + gap]] = 1500
+    result = model.run(*band0(samples))
+    assert result.stats[0].bands[0].pulses == pulses
+
+
+# notch
+
+def notch_only(m=6, pow_shift=0, mu_shift=8, **fields):
+    return block(gain=160, notch_en=1, m=m, pow_shift=pow_shift, mu_shift=mu_shift, min_dwell=64, **fields)
+
+
+def section_output(model, adc_i, adc_q):
+    """Section 0 input and output of band 0 for every sample, by running the stage directly."""
+    band = model.bands[0]
+    model.run(np.zeros((0, 3)), np.zeros((0, 3)))
+    samples = [(int(i) << 3, int(q) << 3, 0) for i, q in zip(adc_i[:, 0], adc_q[:, 0])]
+    out, _ = band.stage_notch(0, samples, model.active[0], 0, [], [0, 0, 0])
+    x = np.asarray([s[0] + 1j * s[1] for s in samples]) / 8
+    y = np.asarray([s[0] + 1j * s[1] for s in out]) / 8
+    return x, y
+
+
+def test_cw_notch_depth_from_zero_precision():
+    count = 40000
+    amplitude = 1000
+    for freq in (0.5e6, 2e6, -7.3e6):
+        n = np.arange(count)
+        signal = amplitude * np.exp(2j * np.pi * freq / sig.SAMPLE_RATE * n)
+        model = notch_only()
+        x, y = section_output(model, *complex_band0(signal))
+        assert model.bands[0].sections[0].en
+        tail = slice(count // 2, None)
+        depth = 10 * np.log10(np.mean(np.abs(x[tail]) ** 2) / np.mean(np.abs(y[tail]) ** 2))
+        tone = np.abs(np.mean(y[tail] * np.exp(-2j * np.pi * freq / sig.SAMPLE_RATE * n[tail])))
+
+        # half an LSB of the 18-bit zero in each part, times 1 / (1 - r) at m = 6
+        bound = -20 * np.log10(np.sqrt(2) * 2.0 ** -17 * 2 ** 6)
+        # the ADC rounding of the tone passes the notch as noise of 1/6 LSB^2
+        floor = 10 * np.log10(amplitude ** 2 * 6)
+        assert depth > min(bound, floor) - 3, (freq, depth)
+        assert 20 * np.log10(amplitude / tone) > bound, freq
+
+
+def test_blanked_samples_do_not_open_the_notch():
+    count = 30000
+    freq = -1.3e6
+    signal = 1500 * np.exp(2j * np.pi * freq / sig.SAMPLE_RATE * np.arange(count))
+    adc_i, adc_q = complex_band0(signal)
+    model = notch_only()
+    band = model.bands[0]
+    model.run(np.zeros((0, 3)), np.zeros((0, 3)))
+    samples = [(int(i) << 3, int(q) << 3, 0) for i, q in zip(adc_i[:, 0], adc_q[:, 0])]
+    for start in range(20000, 30000, 500):
+        for j in range(start, start + 40):
+            samples[j] = (0, 0, 1)
+    out, _ = band.stage_notch(0, samples, model.active[0], 0, [], [0, 0, 0])
+    y = np.asarray([s[0] + 1j * s[1] for s in out]) / 8
+    flags = np.asarray([s[2] for s in samples])
+    quiet = (flags == 0) & (np.arange(count) >= 20000)
+    # forty predicted samples leave a few LSB of the 1500 LSB tone, where zeros would release all of it
+    assert np.max(np.abs(y[quiet])) < 15
+    assert band.sections[0].en
+
+
+def test_engage_event_index():
+    count = 20000
+    signal = 600 * np.exp(2j * np.pi * 2e6 / sig.SAMPLE_RATE * np.arange(count))
+    model = notch_only()
+    result = model.run(*complex_band0(signal))
+    first = result.events[0]
+    assert first.engage and first.section == 0 and first.band == 0 and first.count == 1
+    sample = first.frame - am.NOTCH_LAG
+    assert first.index == sample + 1 + LATENCY
+    assert result.engaged[first.frame - 1, 0] == 0 and result.engaged[first.frame, 0] == 1
+    assert model.event_words(0, 0)[0x00] & 3 == 3
+
+
+def test_cascade_takes_two_tones():
+    count = 60000
+    n = np.arange(count)
+    signal = (900 * np.exp(2j * np.pi * 3e6 / sig.SAMPLE_RATE * n)
+              + 300 * np.exp(-2j * np.pi * 7e6 / sig.SAMPLE_RATE * n)
+              + sig.thermal_noise(count, 4.0, seed=9))
+    model = block(gain=160, notch_en=7, pow_shift=0, min_dwell=64)
+    model.run(*complex_band0(signal))
+    zeros = [am.z0_from_register(s.zi + 1j * s.zq) for s in model.bands[0].sections[:2]]
+    angles = sorted(np.angle(z) / (2 * np.pi) * sig.SAMPLE_RATE for z in zeros)
+    assert abs(angles[0] + 7e6) < 20e3 and abs(angles[1] - 3e6) < 20e3
+
+
+# gain loop
+
+def test_gain_loop_holds_target_fraction():
+    count = 1 << 18
+    noise = sig.thermal_noise(count, 60.0, seed=11)
+    model = block(gain=100, gain_loop=1, gw=10, mag_threshold=4, target=41)
+    result = model.run(*complex_band0(noise))
+    tail = slice(count // 2, None)
+    components = np.concatenate([result.out_i[tail, 0], result.out_q[tail, 0]])
+    fraction = np.mean(np.abs(components) >= 4) * 256
+    # the loop stops between 7/8 and 9/8 of the target, and one code step moves the fraction by
+    # less than a tenth of it here
+    assert 41 * 7 / 8 * 0.9 < fraction < 41 * 9 / 8 * 1.1
+    assert np.ptp(result.gain[count // 2:, 0]) <= 3
+
+
+def test_gain_loop_off_holds_code():
+    model = block(gain=77)
+    result = model.run(*complex_band0(sig.thermal_noise(5000, 300.0, seed=12)))
+    assert (result.gain[:, 0] == 77).all()
+
+
+# statistics
+
+def test_statistics_window_sums():
+    count = 1 << 11
+    noise = sig.thermal_noise(count, 400.0, seed=13)
+    adc_i, adc_q = complex_band0(noise)
+    adc_i[100:110, 0] = 2047
+    model = block(gain=120, blank_en=1, fixed_mode=1, fixed_threshold=1800, clip_blank=1, pre=1, post=2)
+    model.write(am.GLOBAL_REGS["STATS_WINDOW"][0], 9)
+    result = model.run(adc_i, adc_q)
+    assert [s.frame for s in result.stats] == [511, 1023, 1535, 2047]
+    assert [s.seq for s in result.stats] == [1, 2, 3, 4]
+    for k, stats in enumerate(result.stats):
+        frames = slice(512 * k, 512 * (k + 1))
+        band = stats.bands[0]
+        power = np.sum(adc_i[frames, 0] ** 2 + adc_q[frames, 0] ** 2)
+        assert band.in_power == power >> 9
+        clipped = np.sum((np.abs(adc_i[frames, 0] + 0.5) == 2047.5) | (np.abs(adc_q[frames, 0] + 0.5) == 2047.5))
+        assert band.clipped == clipped
+        out = result.out_i[frames, 0].astype(np.int64) ** 2 + result.out_q[frames, 0].astype(np.int64) ** 2
+        assert band.out_power == np.sum(out) >> 1
+        assert band.gain_state == 120
+    assert result.stats[0].bands[0].blanked >= 12
+
+
+def test_window_restart():
+    model = Block(bands=(0,))
+    model.write(am.GLOBAL_REGS["STATS_WINDOW"][0], 8)
+    first = model.run(np.zeros((300, 3)), np.zeros((300, 3)))
+    model.write(am.GLOBAL_REGS["STATS_WINDOW"][0], 3)
+    second = model.run(np.zeros((300, 3)), np.zeros((300, 3)))
+    assert [s.frame for s in first.stats] == [255]
+    assert [s.frame for s in second.stats] == [555]
+    assert model.read(am.GLOBAL_REGS["STATS_WINDOW"][0]) == (3, False)
+
+
+# registers
+
+def test_register_resets_and_errors():
+    model = Block()
+    assert model.read(0x000) == (0xC9A7010F, False)
+    assert model.read(0x100) == (0xFB, False)
+    assert model.read(0x108) == (0x0807D050, False)
+    assert model.read(0x10C) == (0x04000802, False)
+    assert model.read(0x110) == (0x2030A806, False)
+    assert model.read(0x11C) == (0x294A, False)
+    assert model.read(0x160) == (160 << 8, False)
+    assert model.read(0x02C) == (0, True)
+    assert model.read(0x124) == (0, True)
+    assert model.write(0x000, 1) is True
+    assert model.write(0x200, 1) is True
+    assert model.read(0x00C) == (0, False)
+
+
+def test_notch_shift_symmetry():
+    plus = am.notch_shift([(0.95 * np.exp(2j * np.pi * 0.5e6 / 40e6), 6)], sig.CA_CHIP_RATE)
+    minus = am.notch_shift([(0.95 * np.exp(-2j * np.pi * 0.5e6 / 40e6), 6)], sig.CA_CHIP_RATE)
+    assert abs(plus[0] - minus[0]) < 1e-6
+    assert abs(plus[1] + minus[1]) < 1e-6
+    assert abs(plus[1]) > 0.01
+    none = am.notch_shift([], sig.CA_CHIP_RATE)
+    assert abs(none[0]) < 1e-6 and abs(none[1]) < 1e-9
