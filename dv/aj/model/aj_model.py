@@ -796,17 +796,17 @@ def notch_response(freq_hz, sections, fs=40e6):
     return response
 
 
-def notch_correlation(tau_chips, sections, chip_rate, fs=40e6, points=1 << 16):
+def notch_correlation(tau_chips, sections, chip_rate, fs=40e6, points=1 << 14):
     """Filtered correlation R(tau) of a signal with spectrum Tc sinc^2(f Tc) through the sections."""
     tc = 1.0 / chip_rate
     freq = (np.arange(points) + 0.5) / points * fs - fs / 2
     weight = tc * np.sinc(freq * tc) ** 2 * notch_response(freq, sections, fs) * (fs / points)
     tau = np.atleast_1d(np.asarray(tau_chips, dtype=np.float64))
     kernel = np.exp(2j * np.pi * np.outer(tau * tc, freq))
-    return kernel @ weight
+    return (kernel * weight).sum(axis=1)
 
 
-def notch_shift(sections, chip_rate, spacing=1.0, fs=40e6, points=1 << 16):
+def notch_shift(sections, chip_rate, spacing=1.0, fs=40e6, points=1 << 14):
     """Code-phase shift tau0 (chips, positive for a delay) and carrier-phase shift theta (radians).
 
     tau0 is the root nearest zero of |R(tau0 - d/2)|^2 - |R(tau0 + d/2)|^2 for early-late spacing d,
@@ -817,7 +817,7 @@ def notch_shift(sections, chip_rate, spacing=1.0, fs=40e6, points=1 << 16):
         late = notch_correlation(np.asarray(tau) + spacing / 2, sections, chip_rate, fs, points)
         return np.abs(early) ** 2 - np.abs(late) ** 2
 
-    grid = np.linspace(-0.5, 0.5, 401)
+    grid = np.linspace(-0.5, 0.5, 101)
     values = balance(grid)
     signs = np.nonzero(np.sign(values[:-1]) != np.sign(values[1:]))[0]
     if signs.size == 0:

@@ -143,17 +143,17 @@ def dme_pulses(count, peak_jn_db, sigma, seed, freq_hz=0.0, pair_rate=DME_PAIR_R
 
 
 def quantize(signal, full_scale=FULL_SCALE):
-    """12-bit ADC: round to the nearest LSB and clip at full scale; returns int16 (I, Q)."""
-    samples_i = np.clip(np.floor(signal.real + 0.5), -full_scale - 1, full_scale).astype(np.int16)
-    samples_q = np.clip(np.floor(signal.imag + 0.5), -full_scale - 1, full_scale).astype(np.int16)
+    """12-bit ADC: round to the nearest LSB and clip at full scale; returns int64 (I, Q)."""
+    samples_i = np.clip(np.floor(signal.real + 0.5), -full_scale - 1, full_scale).astype(np.int64)
+    samples_q = np.clip(np.floor(signal.imag + 0.5), -full_scale - 1, full_scale).astype(np.int64)
     return samples_i, samples_q
 
 
 def adc_bands(signals):
-    """(I, Q) int16 arrays [sample, band] from three complex band signals (None for an idle band)."""
+    """(I, Q) int64 arrays [sample, band] from three complex band signals (None for an idle band)."""
     count = max(len(s) for s in signals if s is not None)
-    samples_i = np.zeros((count, 3), dtype=np.int16)
-    samples_q = np.zeros((count, 3), dtype=np.int16)
+    samples_i = np.zeros((count, 3), dtype=np.int64)
+    samples_q = np.zeros((count, 3), dtype=np.int64)
     for band, signal in enumerate(signals):
         if signal is not None:
             samples_i[:, band], samples_q[:, band] = quantize(signal)
