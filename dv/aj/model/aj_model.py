@@ -676,20 +676,9 @@ class Block:
                 return words[offset], False
         return 0, True
 
-    def event_words(self, band, section, event=None, engaged=None):
-        """Event register words of one section, after the given event (default the last one)."""
-        if event is None:
-            event = self.last_event[band][section]
-        if engaged is None:
-            engaged = self.bands[band].sections[section].en
-        words = {0x00: engaged, 0x04: 0, 0x08: 0, 0x0C: 0, 0x10: 0}
-        if event is not None:
-            words[0x00] |= int(event.engage) << 1 | (event.count & 0xFF) << 8
-            words[0x04] = event.z_i & MASK32
-            words[0x08] = event.z_q & MASK32
-            words[0x0C] = event.index & MASK32
-            words[0x10] = event.index >> 32
-        return words
+    def event_words(self, band, section):
+        """Event register words of one section after the frames run so far."""
+        return event_words(self.last_event[band][section], self.bands[band].sections[section].en)
 
     @staticmethod
     def _band_offset(addr, base):
@@ -770,6 +759,18 @@ class Block:
         if blank_frac:
             self.status |= 1 << ST_BLANK_FRAC
         return StatsSet(frame, self.stats_seq & MASK32, frame, list(self.latched), blank_frac)
+
+
+def event_words(event, engaged):
+    """Event register words, by offset, of a section whose last event is `event` (or None)."""
+    words = {0x00: engaged, 0x04: 0, 0x08: 0, 0x0C: 0, 0x10: 0}
+    if event is not None:
+        words[0x00] |= int(event.engage) << 1 | (event.count & 0xFF) << 8
+        words[0x04] = event.z_i & MASK32
+        words[0x08] = event.z_q & MASK32
+        words[0x0C] = event.index & MASK32
+        words[0x10] = event.index >> 32
+    return words
 
 
 def pack_output(out_i, out_q):

@@ -14,6 +14,7 @@ from aj_signals import pack_adc
 
 PERIOD_NS = 2
 MIN_SPACING = 9
+LIVE_CYCLES = 36
 MASK32 = (1 << 32) - 1
 
 REG = {name: reg[0] for name, reg in am.GLOBAL_REGS.items()}
@@ -38,17 +39,6 @@ def stats_addresses():
         base = am.STATS_BASE + am.BAND_STRIDE * band
         addrs += [base + offset for offset in range(0, 0x34, 4)]
     return addrs + [REG["STATS_SEQ"]]
-
-
-def accepted(cycles, ready_cycle=0):
-    """Mask of the strobes the block accepts: from ready_cycle on, none accepted in the 8 cycles before."""
-    keep = np.zeros(len(cycles), dtype=bool)
-    last = None
-    for k, cycle in enumerate(cycles):
-        if cycle >= ready_cycle and (last is None or cycle - last >= MIN_SPACING):
-            keep[k] = True
-            last = cycle
-    return keep
 
 
 @dataclass
@@ -89,6 +79,76 @@ class Expected:
     stats: list
     events: list
     continuous: list
+    dropped: np.ndarray = None
+    initial: dict = None
+
+    def frames_before(self, cycle, margin=0):
+        """Number of this run's frames whose accepted strobe is more than margin cycles before cycle."""
+        return int(np.searchsorted(self.frame_cycles, cycle - margin, side="left"))
+
+    def live_range(self, access):
+        """Frame counts whose state a live register can show to a read with its access phase in access.
+
+        The specification places live updates within their frame but not at a cycle, so any frame
+        whose strobe came in the LIVE_CYCLES before the access may or may not show.
+        """
+        return self.frames_before(access, LIVE_CYCLES), self.frames_before(access)
+
+    def state_word(self, band, count):
+        if count == 0:
+            return self.initial["state"][band]
+        return int(self.engaged[count - 1, band]) | int(self.gain[count - 1, band]) << 8
+
+    def event_word(self, band, section, offset, count):
+        limit = self.frames[0] + count if len(self.frames) else 0
+        last = self.initial["events"][band][section]
+        for event in self.events:
+            if event.frame >= limit:
+                break
+            if (event.band, event.section) == (band, section):
+                last = event
+        engaged = (self.initial["state"][band] if count == 0 else int(self.engaged[count - 1, band])) >> section & 1
+        return am.event_words(last, engaged)[offset]
+
+    def status_sources(self):
+        """(bit, earliest cycle, latest cycle) of every status bit set in the run."""
+        sources = []
+        for stats in self.stats:
+            latch = int(self.frame_cycles[stats.frame - self.frames[0]]) + am.STATS_LATCH_CYCLES
+            sources.append((am.ST_STATS_READY, latch, latch))
+            if stats.blank_frac:
+                sources.append((am.ST_BLANK_FRAC, latch, latch))
+        for event in self.events:
+            cycle = int(self.frame_cycles[event.frame - self.frames[0]])
+            sources.append((am.ST_ENGAGE if event.engage else am.ST_RELEASE, cycle, cycle + LIVE_CYCLES))
+        for frame, _ in self.continuous:
+            cycle = int(self.frame_cycles[frame - self.frames[0]])
+            sources.append((am.ST_CONTINUOUS, cycle, cycle + LIVE_CYCLES))
+        for cycle in self.dropped:
+            sources.append((am.ST_OVERRUN, int(cycle), int(cycle) + LIVE_CYCLES))
+        return sources
+
+
+def place(fixed, flexible):
+    """Commands in sequencer order: fixed ones at their cycle, flexible ones in the next free slots.
+
+    An access takes its setup and access cycles. Flexible commands keep their order and move later
+    only, so a group of reads stays in order.
+    """
+    busy = set()
+    for cmd in fixed:
+        if cmd.cycle in busy or cmd.cycle + 1 in busy:
+            raise ValueError(f"two fixed accesses meet in cycle {cmd.cycle}")
+        busy |= {cmd.cycle, cmd.cycle + 1}
+    last = -2
+    for cmd in sorted(flexible, key=lambda c: c.cycle):
+        cycle = max(cmd.cycle, last + 2)
+        while cycle in busy or cycle + 1 in busy:
+            cycle += 1
+        cmd.cycle = cycle
+        busy |= {cycle, cycle + 1}
+        last = cycle
+    return sorted(list(fixed) + list(flexible), key=lambda c: c.cycle)
 
 
 def merge(before, after, reset_cycle):
@@ -362,7 +422,13 @@ class Bench:
                 keep[k] = True
                 self.last_accepted = int(cycle)
         indices = np.nonzero(keep)[0]
+        inside = (cycles >= max(since, self.ready_cycle)) & (cycles < until)
+        dropped = cycles[inside & ~keep]
         first = self.model.frame
+        initial = {
+            "state": [b.engaged() | b.gain << 8 for b in self.model.bands],
+            "events": [list(row) for row in self.model.last_event],
+        }
         writes = [c for c in run.commands if c.write and since <= c.done < until]
         parts = []
         position = 0
@@ -393,6 +459,8 @@ class Bench:
             stats=[s for p in parts for s in p.stats],
             events=[e for p in parts for e in p.events],
             continuous=[c for p in parts for c in p.continuous],
+            dropped=dropped,
+            initial=initial,
         )
 
     def preview(self, run):

@@ -2,7 +2,8 @@ import cocotb
 import numpy as np
 
 import aj_model as am
-from aj_bench import REG, Bench, Command, band_reg, check, event_reg, merge, stats_addresses, stats_reg
+from aj_bench import (LIVE_CYCLES, REG, Bench, Command, band_reg, check, event_reg, merge, place,
+                      stats_addresses)
 import aj_signals as sig
 from aj_cases import MODES, OFF, QUICK_NOTCH, band_writes, mixed, mixed_band
 
@@ -472,6 +473,32 @@ async def test_stats_sets(dut):
     check(problems, bench.log)
 
 
+def check_live_reads(run, expected, problems):
+    """Reads of STATE and the event registers against every state the model allows at their cycle."""
+    for cmd in run.commands:
+        if not (isinstance(cmd.tag, tuple) and cmd.tag[0] in ("event", "state")):
+            continue
+        low, high = expected.live_range(cmd.done)
+        if cmd.tag[0] == "state":
+            band = cmd.tag[1]
+            allowed = {expected.state_word(band, n) for n in range(low, high + 1)}
+            what = f"band {band} STATE"
+        else:
+            _, band, section, name = cmd.tag
+            offset = am.EVENT_REGS[name]
+            allowed = {expected.event_word(band, section, offset, n) for n in range(low, high + 1)}
+            what = f"band {band} section {section} {name}"
+        if cmd.pslverr or cmd.rdata not in allowed:
+            problems.append(f"{what} read in cycle {cmd.done}: {cmd.rdata:#x}, expected "
+                            f"{' or '.join(f'{w:#x}' for w in sorted(allowed))}")
+
+
+def event_reads(band, section, cycle):
+    names = ("EVENT", "EVENT_Z0_I", "EVENT_Z0_Q", "EVENT_INDEX_LO", "EVENT_INDEX_HI", "EVENT")
+    return [Command(cycle, event_reg(band, section, name), write=False, tag=("event", band, section, name))
+            for name in names]
+
+
 @cocotb.test()
 async def test_events(dut):
     """Every engage and release record: z0, the first output index it affects, the count and the state."""
@@ -489,31 +516,26 @@ async def test_events(dut):
     start = bench.now() + 60
     planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start))
     problems = []
-    if len(planned.events) < 6:
-        problems.append(f"only {len(planned.events)} events in the stimulus")
-    commands = []
-    for k, event in enumerate(planned.events):
+    if len(planned.events) < 6 or all(e.engage for e in planned.events):
+        problems.append(f"{len(planned.events)} events in the stimulus, too few or no release")
+    reads = []
+    for event in planned.events:
         at = int(planned.frame_cycles[event.frame]) + 40
-        for j, name in enumerate(("EVENT", "EVENT_Z0_I", "EVENT_Z0_Q", "EVENT_INDEX_LO", "EVENT_INDEX_HI", "EVENT")):
-            commands.append(Command(at + 2 * j, event_reg(event.band, event.section, name), write=False,
-                                    tag=(k, name)))
-    run = bench.prepare(adc_i, adc_q, gaps, start, commands)
+        reads += event_reads(event.band, event.section, at)
+        reads.append(Command(at, band_reg(event.band, "STATE"), write=False, tag=("state", event.band)))
+    run = bench.prepare(adc_i, adc_q, gaps, start, place([], reads))
     await bench.arm(run)
     await bench.finish(run)
     expected = bench.expect(run)
     bench.check_commands(run.commands, problems)
     bench.check_outputs(run, expected, problems)
-    for cmd in run.commands:
-        k, name = cmd.tag
-        event = expected.events[k]
-        later = [e for e in expected.events[k + 1:] if (e.band, e.section) == (event.band, event.section)]
-        if later and int(expected.frame_cycles[later[0].frame]) <= cmd.done + 40:
-            continue
-        words = bench.model.event_words(event.band, event.section, event, engaged=int(event.engage))
-        want = words[am.EVENT_REGS[name]]
-        if cmd.rdata != want or cmd.pslverr:
-            problems.append(f"event {k} (band {event.band} section {event.section}, "
-                            f"{'engage' if event.engage else 'release'} at frame {event.frame}) {name}: "
-                            f"{cmd.rdata:#x}, expected {want:#x}")
+    check_live_reads(run, expected, problems)
+    # each event was read alone, so every record was seen
+    for event in expected.events:
+        cycle = int(expected.frame_cycles[event.frame]) + LIVE_CYCLES
+        seen = [c for c in run.commands if c.tag[0] == "event" and c.tag[1:3] == (event.band, event.section)
+                and c.tag[3] == "EVENT_INDEX_LO" and c.done >= cycle and c.rdata == event.index & 0xFFFFFFFF]
+        if not seen:
+            problems.append(f"event at frame {event.frame} (band {event.band} section {event.section}) never read")
     bench.check_tb(problems)
     check(problems, bench.log)
