@@ -1,0 +1,258 @@
+Anti-jam front end verification plan
+====================================
+
+``cph_aj_top`` is verified as a whole by the testbench under ``dv/aj/top`` against the NumPy model
+under ``dv/aj/model``. Both were written from :doc:`anti_jam` and the top's port list alone. The model
+works at frame level and is bit-exact for every output sample, gain code, ``z0``, envelope, engage
+state, dwell, event record, counter and statistics set. Every stage processes the sample that the
+specification assigns to it in each frame, with the configuration active in that frame, so a commit
+reaches the input stage, the blanker, each notch section and the gain stage at different samples
+exactly as the hardware does.
+
+The SystemVerilog top ``tb_aj`` plays ADC samples from a memory file with a gap per strobe, so any
+spacing, gap or overrun is one word of the file. A sequencer plays scheduled APB accesses from a
+second file, each with its setup phase in a chosen cycle, and logs its completion cycle, read data
+and ``pslverr_o``. Every output strobe is logged with its cycle and data, and every change of
+``irq_o`` with its cycle. Python writes the files, starts the run, and reads the logs once at the
+end. Directed register accesses use cocotbext-apb or drive the pins. All tests run on Verilator with
+``--assert``, on fixed seeds, and take expected values from the model only.
+
+``make -C dv/aj/top`` runs the model checks with pytest and then the three test modules. The
+switches follow the engine's testbenches (``BUILD_DIR``, ``COVERAGE=1``).
+
+Timing rules the checks use
+---------------------------
+
+A register that the specification updates in cycle *X* holds the new value from cycle *X* + 1, as a
+frame pulse raised in cycle *a* + 1 is high in that cycle. A commit or ``STATS_WINDOW`` write whose
+access phase is in cycle *W* applies from the first frame whose accepted strobe is in a cycle after
+*W*.
+
+The specification fixes the cycle of the statistics latch, of ``STATS_READY``, of ``BLANK_FRAC`` and
+of the output strobe, and the tests check those to the cycle. A read may sample its register in the
+setup phase or the access phase, so a read whose access phase is the cycle right after a change may
+return either value. The live values (``STATE``, the event registers, ``ENGAGE``, ``RELEASE``,
+``CONTINUOUS``, ``OVERRUN``) are updated within their frame at a cycle the specification leaves
+open. A read of one of them is therefore checked against the model's state after each frame whose
+strobe lies in the 36 cycles before the access, and the sticky bits against what must and what may
+be set since the last clear.
+
+Testbench assertions
+--------------------
+
+``tb_aj`` carries its own reference of the strobe rule, including the two-edge release of the
+internal reset, and counts assertion failures, which every test checks at its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - assertion
+     - property
+   * - ``OutStrobeDelay``
+     - ``sample_strobe_o`` is high exactly six cycles after each accepted strobe and at no other
+       time, so the output spacing equals the accepted input spacing
+   * - ``OutDataHeld``
+     - the output samples change only with an output strobe
+   * - ``ResetOutputsLow``
+     - while ``rst_ni`` is low, ``sample_strobe_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are
+       low, checked on both clock edges
+   * - ``InternalResetNoReady``
+     - ``pready_o`` stays low until the internal reset ends
+   * - ``NoWaitState``
+     - out of reset, every access phase completes in its first cycle
+
+Model checks
+------------
+
+``dv/aj/model/test_model.py`` checks the model against hand-worked values and properties that do not
+depend on its own code paths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 42 22
+
+   * - test
+     - checks
+     - rule
+   * - ``test_rounding_and_saturation``, ``test_envelope``, ``test_gain_table``,
+       ``test_gain_rounding_by_hand``
+     - ``rnd``, ``sat``, the 18-bit zero, the envelope and the gain rounding on hand-worked values,
+       and the mantissa table against its formula
+     - Frames and latency, Pulse blanker, Gain and requantization
+   * - ``test_dc_first_samples_by_hand``, ``test_dc_removal_converges``
+     - the first DC estimates by hand, and convergence to a 300, -200 LSB offset
+     - DC removal
+   * - ``test_latency_in_every_mode``, ``test_first_outputs_after_reset_are_zero``
+     - an impulse at sample *m* leaves at output index *m* + 15 in eight modes, and the first 15
+       outputs after reset are zero
+     - Frames and latency, Reset
+   * - ``test_split_runs_match_one_run``, ``test_commit_without_change_keeps_state``,
+       ``test_commit_reaches_each_stage_at_its_own_sample``
+     - frame-level stepping in pieces equals one run, a commit without a change keeps all state, and
+       ``LOAD_GAIN`` at frame *F* changes output index *F* and not *F* - 1
+     - Configuration and commits
+   * - ``test_hit_blanks_pre_to_post``, ``test_run_bound_and_continuous``,
+       ``test_adaptive_floor_reseeded_ends_a_steady_run``, ``test_pulse_holdoff``
+     - a hit at *j* blanks *j* - ``pre`` to *j* + ``post`` (``pre`` clamped to 8), a run stops after
+       ``max_run`` - 1 hits and sets ``CONTINUOUS``, the re-seeded floor ends an adaptive run, and hit
+       runs 31 and 32 samples apart make one and two pulses
+     - Pulse blanker
+   * - ``test_cw_notch_depth_from_zero_precision``
+     - a noise-free tone at three offsets is notched by at least the depth that the 18-bit zero and
+       the ADC rounding allow (about 60 dB at ``m`` = 6), and its coherent residue is below the
+       zero-rounding bound
+     - Notch cascade
+   * - ``test_blanked_samples_do_not_open_the_notch``
+     - forty blanked samples every 500 leave under 15 LSB of a 1,500 LSB tone, and the section stays
+       engaged
+     - Notch cascade
+   * - ``test_engage_event_index``, ``test_cascade_takes_two_tones``
+     - an engage at sample *m* records output index *m* + 16 and applies from the next sample, and
+       two sections take two tones
+     - Notch cascade
+   * - ``test_gain_loop_holds_target_fraction``, ``test_gain_loop_off_holds_code``
+     - on noise the loop settles inside its 7/8 to 9/8 band around the target fraction, and holds its
+       code when off
+     - Gain and requantization
+   * - ``test_statistics_window_sums``, ``test_window_restart``
+     - input power, clip count, output power and gain state of four windows against sums taken from
+       the model's own inputs and outputs, and the window restart
+     - Statistics
+   * - ``test_register_resets_and_errors``, ``test_notch_shift_symmetry``
+     - register reset words and error cases, and the notch-shift prediction's symmetry in frequency
+     - Registers, Notch shift
+
+Register tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 42 22
+
+   * - test
+     - checks
+     - rule
+   * - ``aj::test_reset_values``
+     - every mapped register reads its reset value
+     - Registers, Reset
+   * - ``aj::test_read_write_fields``
+     - eight patterns through every read-write register with random byte strobes, read back masked to
+       the fields
+     - Registers
+   * - ``aj::test_errors``
+     - every unmapped word address answers ``pslverr_o`` and reads zero, every write to a read-only
+       register answers ``pslverr_o``, ``COMMIT`` reads zero without an error, and nothing changed
+     - Registers
+   * - ``aj::test_staging_until_commit``
+     - staged values read back at once, and the gain code changes only with a commit naming the band
+       and carrying ``LOAD_GAIN``, at the next frame
+     - Configuration and commits
+   * - ``aj::test_access_first_cycle_after_reset``
+     - a write and a read whose setup phase is the cycle in which ``rst_ni`` rises complete after the
+       internal reset, without error, and the write lands
+     - Reset
+   * - ``aj::test_out_index``
+     - ``OUT_INDEX_LO`` read mid-stream counts the output strobes so far, and ``OUT_INDEX_HI``
+     - Frames and latency, Registers
+
+Stream tests
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 42 22
+
+   * - test
+     - checks
+     - rule
+   * - ``aj::test_latency_every_mode``
+     - eight modes bit-exact, and with every stage off the L1 output equals the gain stage of the
+       input 15 samples earlier, computed without the model
+     - Frames and latency
+   * - ``aj::test_mode_changes_mid_stream``
+     - thirteen commits at random cycles turn DC removal, blanking, fixed threshold, clip blanking,
+       each section and the gain loop on and off, some with ``LOAD_GAIN``, bit-exact
+     - Configuration and commits
+   * - ``aj::test_commit_at_strobe_edge``
+     - ``LOAD_GAIN`` commits with their access phase one cycle before, in and one cycle after a
+       strobe
+     - Configuration and commits
+   * - ``aj::test_strobe_spacing``
+     - nine, ten and random spacings and gaps of 2,000 and 40,000 cycles, with the output spacing
+       equal to the input spacing
+     - Frames and latency
+   * - ``aj::test_overrun``
+     - strobes 1 to 8 cycles after an accepted one, two in a row, and a strobe nine cycles after an
+       accepted one but fewer after a dropped one; ``OVERRUN``, ``irq_o`` and its clear
+     - Frames and latency, Interrupt
+   * - ``aj::test_strobe_first_cycle_after_reset``
+     - strobes in the cycles in which ``rst_ni`` rises and after, so the first accepted strobe is the
+       first one after the internal reset
+     - Reset, Frames and latency
+   * - ``aj::test_reset_in_traffic``
+     - reset in mid-stream with commits behind it, outputs low through reset, outputs due before the
+       reset, the block starting over from frame 0 after it, an access in the first cycle after
+       ``rst_ni`` rises, and registers back at their reset values
+     - Reset
+   * - ``aj::test_status_and_irq``
+     - every status bit set by its own source, ``irq_o`` for each enable alone, a zero write that
+       clears nothing and a one that clears
+     - Interrupt, Statistics
+   * - ``aj::test_stats_ready_collision``
+     - ``STATS_READY`` cleared in the latch cycle stays set, cleared a cycle later clears,
+       ``STATS_SEQ`` around the latch cycle, and ``irq_o`` rising in the cycle after the latch
+     - Statistics, Interrupt
+   * - ``aj::test_stats_sets``
+     - every set bit-exact with its sequence and index, read between ``STATS_SEQ`` reads, a window
+       restart by a ``STATS_WINDOW`` write, and ``BLANK_FRAC`` set and not set
+     - Statistics
+   * - ``aj::test_events``
+     - every engage and release record read after it happens, ``STATE`` with it, and each record seen
+     - Notch cascade, Registers
+
+Random tests
+------------
+
+``aj::test_random_101``, ``aj::test_random_202`` and ``aj::test_random_303`` each play 12,000
+strobes of noise with a random mix of CW, CW switched on mid-run, swept CW, pulse pairs, DC and
+clipping on each band. Every field of every band starts random within its register range, and about
+one commit per 10,000 cycles stages new random configurations for a random band mask, with or
+without ``LOAD_GAIN``, sometimes followed by a ``STATS_WINDOW`` write. The strobes are mostly nine or
+ten cycles apart, with longer gaps and strobes that come too soon. After every statistics latch the
+sequencer reads the whole set, ``STATUS`` (then clears it), ``STATE`` and the event registers of all
+nine sections. Every output sample, every set, every event register and ``STATE`` read, each
+``STATUS`` read and ``irq_o`` against it are checked.
+
+Review cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - case
+     - covered by
+     - note
+   * - AJ1
+     - model ``test_run_bound_and_continuous`` and ``test_adaptive_floor_reseeded_ends_a_steady_run``,
+       ``aj::test_status_and_irq`` (a fixed-threshold run past ``max_run``), and the random tests
+     - bit-exact against the RTL
+   * - AJ2
+     - model ``test_engage_event_index``, ``aj::test_events``
+     - the shift itself is measured through ``cph_top`` by the performance tests
+   * - AJ3
+     - model ``test_blanked_samples_do_not_open_the_notch``, bit-exact streams with pulses and tones
+       together
+     -
+   * - AJ4
+     - model ``test_cw_notch_depth_from_zero_precision``
+     - the write-back timing is an assertion of the RTL
+   * - AJ5
+     - the performance tests
+     -
+
+Known issues
+------------
+
+None recorded yet.
