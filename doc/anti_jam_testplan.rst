@@ -119,9 +119,13 @@ depend on its own code paths.
      - input power, clip count, output power and gain state of four windows against sums taken from
        the model's own inputs and outputs, and the window restart
      - Statistics
-   * - ``test_register_resets_and_errors``, ``test_notch_shift_symmetry``
-     - register reset words and error cases, and the notch-shift prediction's symmetry in frequency
-     - Registers, Notch shift
+   * - ``test_register_resets_and_errors``
+     - register reset words and error cases
+     - Registers
+   * - ``test_notch_shift_symmetry``, ``test_notch_shift_of_a_narrow_notch_near_the_ca_peak``
+     - the notch-shift prediction is symmetric in frequency, and one section at ``m`` = 6 on a tone
+       0.5 MHz from the L1 center delays C/A by 64 ns and turns its carrier by -12 degrees
+     - Notch shift
 
 Register tests
 --------------

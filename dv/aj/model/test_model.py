@@ -383,3 +383,12 @@ def test_notch_shift_symmetry():
     assert abs(plus[1]) > 0.01
     none = am.notch_shift([], sig.CA_CHIP_RATE)
     assert abs(none[0]) < 1e-6 and abs(none[1]) < 1e-9
+
+
+def test_notch_shift_of_a_narrow_notch_near_the_ca_peak():
+    # one section engaged on a tone 0.5 MHz from the L1 center at m = 6 delays C/A by about 64 ns and
+    # turns its carrier by about -12 degrees at 1-chip spacing
+    z0 = np.exp(2j * np.pi * 0.5e6 / 40e6)
+    tau0, theta = am.notch_shift([(z0, 6)], sig.CA_CHIP_RATE, spacing=1.0)
+    assert abs(tau0 / sig.CA_CHIP_RATE * 1e9 - 64) < 3
+    assert abs(np.degrees(theta) + 12) < 1
