@@ -237,7 +237,7 @@ module cph_aj_quant
     logic loop_en_q;
     logic clear;
 
-    assign load[b] = frame_ctrl_i.commit[b] && frame_ctrl_i.load_gain;
+    assign load[b] = frame_ctrl_i.commit[b] && frame_ctrl_i.load_gain[b];
     assign clear   = load[b] || (frame_ctrl_i.commit[b] && cfg.ctrl.gain_loop && !loop_en_q);
 
     // gain loop
