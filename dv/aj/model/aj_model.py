@@ -559,10 +559,12 @@ class Block:
     """Frame-level bit-exact model of cph_aj_top.
 
     Only the bands listed in `bands` are computed, to save time in long runs. The others put out zeros
-    and report no statistics. Registers are written with write(); a COMMIT or STATS_WINDOW write takes effect at the next frame
-    that run() processes, so a caller splits its input at the frame where the write lands.
-    run(adc_i, adc_q) takes the 12-bit samples of the accepted strobes as int arrays [frame, band] and
-    processes one frame per row.
+    and report no statistics.
+
+    Registers are written with write(). A COMMIT or STATS_WINDOW write takes effect at the next frame
+    that run() processes, with the values staged by then, so a caller splits its input at the frame
+    where each write lands. run(adc_i, adc_q) takes the 12-bit samples of the accepted strobes as int
+    arrays [frame, band] and processes one frame per row.
     """
 
     def __init__(self, bands=(0, 1, 2)):
@@ -583,7 +585,8 @@ class Block:
         self.stats_seq = 0
         self.stats_index = 0
         self.latched = [BandStats() for _ in range(NUM_BANDS)]
-        self.pending_commits = []
+        self.pending_mask = 0
+        self.pending_load = 0
         self.pending_window = None
         self.event_count = [[0] * NUM_SECTIONS for _ in range(NUM_BANDS)]
         self.last_event = [[None] * NUM_SECTIONS for _ in range(NUM_BANDS)]
@@ -599,11 +602,16 @@ class Block:
             words[offset] = (words[offset] & ~(((1 << width) - 1) << lsb)) | (value & ((1 << width) - 1)) << lsb
 
     def commit(self, mask, load_gain=False):
-        """COMMIT write: the staged configurations of the masked bands apply from the next frame."""
+        """COMMIT write: the masked bands take their staged configuration at the next frame.
+
+        The values taken are those staged when that frame starts, so staging writes after the commit
+        and before the frame count. Commits before one frame add up.
+        """
         self.write(GLOBAL_REGS["COMMIT"][0], (mask & 7) | int(load_gain) << 4)
 
     def write(self, addr, data):
         """APB write; returns pslverr."""
+        addr &= 0xFFC
         data &= MASK32
         for name, (offset, access, mask, _) in GLOBAL_REGS.items():
             if addr != offset:
@@ -615,9 +623,9 @@ class Block:
             elif name == "IRQ_ENABLE":
                 self.irq_enable = data & mask
             elif name == "COMMIT":
-                commit_mask = data & 7
-                snapshot = [BandConfig.from_words(self.staged[n]) for n in range(NUM_BANDS)]
-                self.pending_commits.append((commit_mask, bool(data >> 4 & 1), snapshot))
+                self.pending_mask |= data & 7
+                if data >> 4 & 1:
+                    self.pending_load |= data & 7
             elif name == "STATS_WINDOW":
                 self.window_reg = data & mask
                 self.pending_window = clamp(self.window_reg, 8, 24)
@@ -632,6 +640,7 @@ class Block:
 
     def read(self, addr):
         """APB read of the state after the last frame run; returns (data, pslverr)."""
+        addr &= 0xFFC
         for name, (offset, access, _, _) in GLOBAL_REGS.items():
             if addr != offset:
                 continue
@@ -693,12 +702,12 @@ class Block:
     # frames
 
     def _apply_pending(self):
-        for mask, load_gain, snapshot in self.pending_commits:
-            for n in range(NUM_BANDS):
-                if mask >> n & 1:
-                    self.bands[n].apply_commit(self.active[n], snapshot[n], load_gain)
-                    self.active[n] = snapshot[n]
-        self.pending_commits = []
+        for n in range(NUM_BANDS):
+            if self.pending_mask >> n & 1:
+                new = BandConfig.from_words(self.staged[n])
+                self.bands[n].apply_commit(self.active[n], new, bool(self.pending_load >> n & 1))
+                self.active[n] = new
+        self.pending_mask = self.pending_load = 0
         if self.pending_window is not None:
             self.window_shift = self.pending_window
             self.window_start = self.frame

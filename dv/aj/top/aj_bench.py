@@ -409,7 +409,8 @@ class Bench:
     def expect(self, run, since=0, until=None):
         """Step the model through a run: accepted frames, with each write applied at its frame.
 
-        A write lands before the first frame whose accepted strobe comes after its access phase. Only
+        A write lands before the first frame whose accepted strobe comes after its access phase, and a
+        staging write also before a frame whose strobe is in its access phase. Only
         strobes and writes in cycles from `since` up to `until` are taken, to split a run at a reset.
         """
         cycles = run.strobe_cycles
@@ -435,8 +436,12 @@ class Bench:
         for cmd in writes + [None]:
             if cmd is None:
                 stop = len(indices)
+            elif am.BAND_BASE <= cmd.addr < am.STATS_BASE:
+                # a staging write counts for a commit at a frame whose strobe is in its access cycle
+                stop = int(np.searchsorted(cycles[indices], cmd.done, side="left"))
             else:
                 stop = int(np.searchsorted(cycles[indices], cmd.done, side="right"))
+            stop = max(stop, position)
             if stop > position:
                 rows = indices[position:stop]
                 parts.append(self.model.run(run.adc_i[rows], run.adc_q[rows]))

@@ -24,10 +24,10 @@ def status_problems(run, expected, enable, problems):
             for source_bit, earliest, latest in sources:
                 if source_bit != bit:
                     continue
-                # a set in the cycle of a clear survives it; a read may sample one cycle early
+                # a set in the cycle of a clear survives it, and a read sees its setup cycle
                 if earliest >= last_clear and latest <= access - 2:
                     must |= 1 << bit
-                if latest >= last_clear and earliest <= access - 1:
+                if latest >= last_clear and earliest <= access - 2:
                     may |= 1 << bit
         if cmd.rdata & must != must or cmd.rdata & ~may:
             problems.append(f"STATUS read in cycle {access}: {cmd.rdata:#x}, must have {must:#x}, "

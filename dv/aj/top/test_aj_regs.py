@@ -99,6 +99,14 @@ async def test_errors(dut):
         _, err, _, _ = await bench.access(addr, write=True, data=MASK32)
         if not err:
             problems.append(f"write to read-only {addr:#05x}: no PSLVERR")
+    # address bits 1:0 are ignored
+    for addr in (REG["ID"], REG["STATS_WINDOW"], band_reg(1, "NOTCH"), 0x02C, 0x124):
+        want = model.read(addr)
+        for low in (1, 2, 3):
+            data, err, _, _ = await bench.access(addr + low)
+            if (data, err) != want:
+                problems.append(f"read of {addr + low:#05x}: {data:#x}, pslverr {int(err)}, expected "
+                                f"{want[0]:#x}, pslverr {int(want[1])}")
     # COMMIT is write-only and reads as zero without an error
     data, err, _, _ = await bench.access(REG["COMMIT"])
     if err or data:

@@ -110,6 +110,17 @@ async def test_commit_at_strobe_edge(dut):
         # the commit's access phase is in strobe + offset, so its setup phase one cycle earlier
         commands.append(Command(strobe + offset - 6, band_reg(k % 3, "GAIN"), codes[k]))
         commands.append(Command(strobe + offset - 1, REG["COMMIT"], 1 << (k % 3) | 1 << 4))
+    # staging writes after the commit count up to the end of the strobe cycle, not after it
+    for k, offset in enumerate((0, 1, -1)):
+        strobe = int(cycles[300 + 20 * k])
+        commands.append(Command(strobe - 4, REG["COMMIT"], 1 << k | 1 << 4))
+        commands.append(Command(strobe + offset - 1, band_reg(k, "GAIN"), 60 + 70 * k))
+    # two commits before one frame add up, and only the first loads its gain code
+    strobe = int(cycles[370])
+    commands.append(Command(strobe - 12, band_reg(0, "GAIN"), 5))
+    commands.append(Command(strobe - 10, band_reg(1, "GAIN"), 6))
+    commands.append(Command(strobe - 8, REG["COMMIT"], 0x11))
+    commands.append(Command(strobe - 4, REG["COMMIT"], 0x02))
     run = bench.prepare(adc_i, adc_q, gaps, start, commands)
     await bench.arm(run)
     await bench.finish(run)
@@ -382,8 +393,8 @@ async def test_stats_ready_collision(dut):
                                 f"{'in' if want else 'one cycle after'} the latch cycle")
         else:
             _, k, offset = cmd.tag
-            # a read in the cycle after the latch may sample the register in its setup phase
-            want = {k} if offset <= 0 else {k, k + 1} if offset == 1 else {k + 1}
+            # a read returns the value held in its setup cycle
+            want = {k} if offset <= 1 else {k + 1}
             if cmd.rdata not in want:
                 problems.append(f"STATS_SEQ read with its access phase {offset:+d} from the latch cycle: "
                                 f"{cmd.rdata}, expected {sorted(want)}")
