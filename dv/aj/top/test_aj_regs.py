@@ -195,8 +195,11 @@ async def test_access_first_cycle_after_reset(dut):
             problems.append("access after reset answered PSLVERR")
         if not write and rdata != am.ID_VALUE:
             problems.append(f"ID read after reset: {rdata:#x}")
-        if write and await bench.read(addr) != data:
-            problems.append("write in the first cycle after reset did not land")
+        if write:
+            value = await bench.read(addr)
+            if value != data:
+                problems.append(f"write of {data:#x} to {addr:#x} with its setup phase in cycle {rise}, when "
+                                f"rst_n rose, completed in cycle {done}, but the register reads {value:#x}")
     bench.check_tb(problems)
     check(problems, bench.log)
 
