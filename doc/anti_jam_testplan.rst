@@ -28,10 +28,10 @@ frame pulse raised in cycle *a* + 1 is high in that cycle. A commit or ``STATS_W
 access phase is in cycle *W* applies from the first frame whose accepted strobe is in a cycle after
 *W*.
 
-The specification fixes the cycle of the statistics latch, of ``STATS_READY``, of ``BLANK_FRAC`` and
-of the output strobe, and the tests check those to the cycle. A read may sample its register in the
-setup phase or the access phase, so a read whose access phase is the cycle right after a change may
-return either value. The live values (``STATE``, the event registers, ``ENGAGE``, ``RELEASE``,
+A commit takes the values staged by the end of the cycle of its frame's strobe, so a staging write
+whose access phase is in that cycle still counts. A read returns the value its register holds in the
+setup cycle. The specification fixes the cycle of the statistics latch, of ``STATS_READY``, of
+``BLANK_FRAC`` and of the output strobe, and the tests check those to the cycle. The live values (``STATE``, the event registers, ``ENGAGE``, ``RELEASE``,
 ``CONTINUOUS``, ``OVERRUN``) are updated within their frame at a cycle the specification leaves
 open. A read of one of them is therefore checked against the model's state after each frame whose
 strobe lies in the 36 cycles before the access, and the sticky bits against what must and what may
@@ -146,13 +146,14 @@ Register tests
      - Registers
    * - ``aj::test_errors``
      - every unmapped word address answers ``pslverr_o`` and reads zero, every write to a read-only
-       register answers ``pslverr_o``, ``COMMIT`` reads zero without an error, and nothing changed
+       register answers ``pslverr_o``, address bits 1:0 are ignored, ``COMMIT`` reads zero without an
+       error, and nothing changed
      - Registers
    * - ``aj::test_staging_until_commit``
      - staged values read back at once, and the gain code changes only with a commit naming the band
        and carrying ``LOAD_GAIN``, at the next frame
      - Configuration and commits
-   * - ``aj::test_access_first_cycle_after_reset``
+   * - ``aj::test_access_first_cycle_after_reset`` (known failure)
      - a write and a read whose setup phase is the cycle in which ``rst_ni`` rises complete after the
        internal reset, without error, and the write lands
      - Reset
@@ -180,7 +181,8 @@ Stream tests
      - Configuration and commits
    * - ``aj::test_commit_at_strobe_edge``
      - ``LOAD_GAIN`` commits with their access phase one cycle before, in and one cycle after a
-       strobe
+       strobe, staging writes after the commit with their access phase before, in and after the
+       strobe cycle, and two commits before one frame that add up with ``LOAD_GAIN`` on one of them
      - Configuration and commits
    * - ``aj::test_strobe_spacing``
      - nine, ten and random spacings and gaps of 2,000 and 40,000 cycles, with the output spacing
@@ -190,7 +192,8 @@ Stream tests
      - strobes 1 to 8 cycles after an accepted one, two in a row, and a strobe nine cycles after an
        accepted one but fewer after a dropped one; ``OVERRUN``, ``irq_o`` and its clear
      - Frames and latency, Interrupt
-   * - ``aj::test_strobe_first_cycle_after_reset``
+   * - ``aj::test_strobe_first_cycle_after_reset`` (known failure, in ``test_aj_reset`` so that it
+       runs last)
      - strobes in the cycles in which ``rst_ni`` rises and after, so the first accepted strobe is the
        first one after the internal reset
      - Reset, Frames and latency
@@ -218,8 +221,7 @@ Stream tests
 Random tests
 ------------
 
-``aj::test_random_101``, ``aj::test_random_202`` and ``aj::test_random_303`` each play 12,000
-strobes of noise with a random mix of CW, CW switched on mid-run, swept CW, pulse pairs, DC and
+``aj::test_random_101`` to ``aj::test_random_606`` (six seeds) each play 12,000 strobes of noise with a random mix of CW, CW switched on mid-run, swept CW, pulse pairs, DC and
 clipping on each band. Every field of every band starts random within its register range, and about
 one commit per 10,000 cycles stages new random configurations for a random band mask, with or
 without ``LOAD_GAIN``, sometimes followed by a ``STATS_WINDOW`` write. The strobes are mostly nine or
@@ -259,4 +261,16 @@ Review cases
 Known issues
 ------------
 
-None recorded yet.
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - test
+     - issue
+   * - ``aj::test_access_first_cycle_after_reset``
+     - A write of 0x2A to ``IRQ_ENABLE`` with its setup phase in the cycle in which ``rst_ni`` rises
+       completes two cycles later without ``pslverr_o``, but the register still reads 0.
+   * - ``aj::test_strobe_first_cycle_after_reset``
+     - A strobe in the cycle after the one in which ``rst_ni`` rises, the last cycle of the internal
+       reset, fails the RTL assertion ``FrameAfterAccept`` of ``cph_aj_in`` in the next cycle and stops
+       the simulator. A strobe in the cycle in which ``rst_ni`` rises, or two cycles after it, does not.

@@ -139,3 +139,21 @@ async def test_random_202(dut):
 async def test_random_303(dut):
     """Random configurations, commits and interference on seed 303, bit-exact with the model."""
     await random_run(dut, 303)
+
+
+@cocotb.test()
+async def test_random_404(dut):
+    """Random configurations, commits and interference on seed 404, bit-exact with the model."""
+    await random_run(dut, 404)
+
+
+@cocotb.test()
+async def test_random_505(dut):
+    """Random configurations, commits and interference on seed 505, bit-exact with the model."""
+    await random_run(dut, 505)
+
+
+@cocotb.test()
+async def test_random_606(dut):
+    """Random configurations, commits and interference on seed 606, bit-exact with the model."""
+    await random_run(dut, 606)
