@@ -203,6 +203,18 @@ complex one-zero, one-pole filter
 
    H(z) = (1 - z0 z^-1) / (1 - r z0 z^-1),     r = 1 - 2^-m
 
+The section is built as a one-pole predictor ``t`` of its input and a prediction error ``v``:
+
+.. code-block:: text
+
+   t[n] = r z0 t[n-1] + (1 - r) u[n]
+   v[n] = u[n] - z0 t[n-1]
+
+which has exactly the response ``H(z)``. For a steady interferer ``t`` follows the interferer and
+``z0 t[n-1]`` predicts the next input. The zero adapts on the gradient of ``|v|^2`` with ``t`` as the
+regressor. A gradient taken with the raw input as the regressor ignores the pole and leaves the zero
+inside the unit circle, which limits the notch depth to about 10 dB below the interferer.
+
 Each section keeps this state, all cleared by reset:
 
 .. list-table::
@@ -214,15 +226,18 @@ Each section keeps this state, all cleared by reset:
    * - ``z``
      - 2 x 26 signed, 24 fractional bits
      - zero ``z0``
-   * - ``u1``, ``u2``
+   * - ``t``
+     - 2 x 24 signed, 11 fractional bits
+     - predictor state ``t[n-1]``
+   * - ``t2``
      - 2 x 16 signed, 3 fractional bits
-     - the section's last two inputs
+     - ``t[n-2]`` as rounded for the last product
    * - ``v1``
      - 2 x 16 signed, 3 fractional bits
-     - the last filter output
+     - the last prediction error
    * - ``ain``, ``aout``
      - 28 unsigned, 15 fractional bits
-     - smoothed envelopes of input and filter output
+     - smoothed envelopes of input and prediction error
    * - ``en``
      - 1
      - engaged
@@ -236,32 +251,38 @@ For input ``x`` with blank flag ``b``, complex products written out in real part
 .. code-block:: text
 
    z18  = sat(rnd(z, 8), 18)                         (16 fractional bits)
-   pu   = z18 * u1                                   (full precision, 19 fractional bits)
-   pv   = z18 * v1
-   pred = sat(rnd(pu, 16), 16)
+   t16  = sat(rnd(t, 8), 16)                         (3 fractional bits)
+   p    = z18 * t16                                  (full precision, 19 fractional bits)
+   pred = sat(rnd(p, 16), 16)
    u    = b ? pred : x
-   w    = u - pred                                   (17-bit)
-   q    = rnd(pv - (pv >>> m), 16)
-   v    = sat(w + q, 16)
+   v    = sat(u - pred, 16)
+   t'   = sat(rnd(p, 8) + (((u << 8) - rnd(p, 8)) >>> m), 24)
    out  = en ? v : u
 
 The section passes ``out`` and ``b`` to the next section, and section 2 passes them to the gain stage.
-The state then advances: ``u2 = u1``, ``u1 = u``, ``v1 = v``. A blanked sample therefore feeds the
-section its own prediction ``z0 u[n-1]``, so the recursion stays in phase with the interferer.
+The state then advances: ``t2 = t16``, ``t = t'``, ``v1 = v``. A blanked sample therefore feeds the
+section its own prediction ``z0 t[n-1]``, which is ``z0 x[n-1]`` for a steady interferer, so the
+recursion stays in phase with it and the block output is zero.
 
-Unless ``b`` is set, the zero adapts with the gradient of the previous sample (delayed stochastic
-gradient), normalized by the leading one of the input envelope:
+Unless ``b`` is set, the zero adapts with the gradient of the previous sample (delayed normalized
+stochastic gradient), normalized by the leading one of the regressor's envelope, and is held inside
+the stability limit of the pole:
 
 .. code-block:: text
 
-   g     = v1 * conj(u2)               (computed before the state advances, 6 fractional bits)
-   L     = index of the leading one of ain[27:12], 0 when zero
+   g     = v1 * conj(t2)               (state before it advances, 6 fractional bits)
+   L     = index of the leading one of env(t2), 0 when zero
    s     = 2 L + mu_shift
    delta = sat(rnd(g << 24, s), 26)
-   z     = sat(z + delta, 26)
+   over  = z18r^2 + z18i^2 > 2^32 + 2^(30 - m)
+   z     = sat(z + delta - (over ? z >>> 10 : 0), 26)
+
+The bound lets ``|z0|`` settle on the unit circle, where a steady interferer puts it, while the pole
+``r z0`` stays inside. A bound at ``|z0| = 1`` would pull the zero off the interferer, and the
+predictor multiplies that error by ``2^m``.
 
 and the envelopes follow, with ``env(c) = max(|cr|, |ci|) + (min(|cr|, |ci|) >> 1)`` (16-bit
-unsigned):
+unsigned, also used for ``L``):
 
 .. code-block:: text
 
@@ -488,7 +509,7 @@ Band ``n`` (0 for L1, 1 for L2, 2 for L5) has its configuration at ``0x100 + 0x4
    * - +0x10
      - ``NOTCH``
      - RW staged
-     - [3:0] ``m`` (6), [11:8] ``mu_shift`` (8), [15:12] ``pow_shift`` (10), [23:16]
+     - [3:0] ``m`` (6), [11:8] ``mu_shift`` (10), [15:12] ``pow_shift`` (10), [23:16]
        ``engage_ratio`` (0x30), [31:24] ``release_ratio`` (0x20)
    * - +0x14
      - ``NOTCH_DWELL``

@@ -131,7 +131,7 @@
 #define CPH_AJ_NOTCH_VALUE(m, mu_shift, pow_shift, engage, release)                  \
   (((m) & 0xFu) | (((mu_shift) & 0xFu) << 8) | (((pow_shift) & 0xFu) << 12) |       \
    (((engage) & 0xFFu) << 16) | (((release) & 0xFFu) << 24))
-#define CPH_AJ_NOTCH_RESET          CPH_AJ_NOTCH_VALUE(6u, 8u, 10u, 0x30u, 0x20u)
+#define CPH_AJ_NOTCH_RESET          CPH_AJ_NOTCH_VALUE(6u, 10u, 10u, 0x30u, 0x20u)
 
 /* NOTCH_DWELL */
 #define CPH_AJ_MIN_DWELL_OF(v)      ((v) & 0xFFFFu)

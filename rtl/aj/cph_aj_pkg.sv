@@ -70,10 +70,18 @@ package cph_aj_pkg;
     logic signed [ZeroWidth-1:0] q;
   } zero_t;
 
+  localparam int unsigned PredictorWidth = 24;
+  localparam int unsigned PredictorFrac = 11;
+
+  typedef struct packed {
+    logic signed [PredictorWidth-1:0] i;
+    logic signed [PredictorWidth-1:0] q;
+  } predictor_t;
+
   typedef struct packed {
     zero_t z;
-    notch_iq_t u1;
-    notch_iq_t u2;
+    predictor_t t;
+    notch_iq_t t2;
     notch_iq_t v1;
     logic [EnvelopeWidth-1:0] ain;
     logic [EnvelopeWidth-1:0] aout;
@@ -149,7 +157,7 @@ package cph_aj_pkg;
       post: 8'd8,
       max_run: 16'd1024,
       pole_shift: 4'd6,
-      mu_shift: 4'd8,
+      mu_shift: 4'd10,
       pow_shift: 4'd10,
       engage_ratio: 8'h30,
       release_ratio: 8'h20,
