@@ -38,8 +38,8 @@ module cph_aj_notch
   // The fields sit in flops rather than a register file, because they are written back at four
   // different stages and reset must clear them.
   zero_t                              zero_q          [NumNotches];
-  notch_iq_t                          u1_q            [NumNotches];
-  notch_iq_t                          u2_q            [NumNotches];
+  predictor_t                         t_q             [NumNotches];
+  notch_iq_t                          t2_q            [NumNotches];
   notch_iq_t                          v1_q            [NumNotches];
   logic           [EnvelopeWidth-1:0] ain_q           [NumNotches];
   logic           [EnvelopeWidth-1:0] aout_q          [NumNotches];
@@ -77,8 +77,8 @@ module cph_aj_notch
   logic           [     TagWidth-1:0] hist_tag_bits;
   tag_t                               hist_tag;
   zero_t                              hist_zero;
-  notch_iq_t                          hist_u1;
-  notch_iq_t                          hist_u2;
+  predictor_t                         hist_t;
+  notch_iq_t                          hist_t2;
   notch_iq_t                          hist_v1;
   logic                               out_valid;
   logic           [     TagWidth-1:0] out_tag_bits;
@@ -139,8 +139,8 @@ module cph_aj_notch
     visit_tag.section     = visit_section;
 
     visit_state.z         = zero_q[visit_section];
-    visit_state.u1        = u1_q[visit_section];
-    visit_state.u2        = u2_q[visit_section];
+    visit_state.t         = t_q[visit_section];
+    visit_state.t2        = t2_q[visit_section];
     visit_state.v1        = v1_q[visit_section];
     visit_state.ain       = ain_q[visit_section];
     visit_state.aout      = aout_q[visit_section];
@@ -162,8 +162,8 @@ module cph_aj_notch
       .hist_valid_o  (hist_valid),
       .hist_tag_o    (hist_tag_bits),
       .zero_o        (hist_zero),
-      .u1_o          (hist_u1),
-      .u2_o          (hist_u2),
+      .t_o           (hist_t),
+      .t2_o          (hist_t2),
       .v1_o          (hist_v1),
       .out_valid_o   (out_valid),
       .out_tag_o     (out_tag_bits),
@@ -190,8 +190,8 @@ module cph_aj_notch
     if (!rst_ni) begin
       for (int s = 0; s < NumNotches; s++) begin
         zero_q[s]  <= '0;
-        u1_q[s]    <= '0;
-        u2_q[s]    <= '0;
+        t_q[s]     <= '0;
+        t2_q[s]    <= '0;
         v1_q[s]    <= '0;
         ain_q[s]   <= '0;
         aout_q[s]  <= '0;
@@ -201,8 +201,8 @@ module cph_aj_notch
     end else begin
       if (hist_valid) begin
         zero_q[hist_tag.section] <= hist_zero;
-        u1_q[hist_tag.section]   <= hist_u1;
-        u2_q[hist_tag.section]   <= hist_u2;
+        t_q[hist_tag.section]    <= hist_t;
+        t2_q[hist_tag.section]   <= hist_t2;
         v1_q[hist_tag.section]   <= hist_v1;
       end
       if (out_valid) begin

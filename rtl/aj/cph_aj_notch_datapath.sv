@@ -15,12 +15,12 @@ module cph_aj_notch_datapath
     input section_state_t                state_i,
     input band_cfg_t                     cfg_i,
 
-    output logic                     hist_valid_o,
-    output logic      [TagWidth-1:0] hist_tag_o,
-    output zero_t                    zero_o,
-    output notch_iq_t                u1_o,
-    output notch_iq_t                u2_o,
-    output notch_iq_t                v1_o,
+    output logic                      hist_valid_o,
+    output logic       [TagWidth-1:0] hist_tag_o,
+    output zero_t                     zero_o,
+    output predictor_t                t_o,
+    output notch_iq_t                 t2_o,
+    output notch_iq_t                 v1_o,
 
     output logic                           out_valid_o,
     output logic       [     TagWidth-1:0] out_tag_o,
@@ -41,26 +41,33 @@ module cph_aj_notch_datapath
 
   localparam int unsigned Stages = 8;
 
-  // products and sums
+  // filter product and its two roundings
   localparam int unsigned CoefFrac = 16;
   localparam int unsigned CoefRound = ZeroFrac - CoefFrac;
+  localparam int unsigned TapRound = PredictorFrac - NotchFrac;
   localparam int unsigned FilterProductWidth = ZeroProductWidth + NotchWidth;
   localparam int unsigned FilterSumWidth = FilterProductWidth + 1;
   localparam int unsigned RoundSumWidth = FilterSumWidth + 1;
-  localparam int unsigned FilterRound = CoefFrac;
-  localparam int unsigned PoleWidth = RoundSumWidth - FilterRound;
+  localparam int unsigned PredRound = CoefFrac;
+  localparam int unsigned FeedbackRound = CoefFrac - TapRound;
+  localparam int unsigned PredWideWidth = RoundSumWidth - PredRound;
+  localparam int unsigned FeedbackWidth = RoundSumWidth - FeedbackRound;
+  localparam int unsigned ErrorWidth = FeedbackWidth + 1;
+  localparam int unsigned PredictorSumWidth = ErrorWidth + 1;
   localparam int unsigned DiffWidth = NotchWidth + 1;
-  localparam int unsigned OutSumWidth = PoleWidth + 1;
   localparam int unsigned GradientProductWidth = 2 * NotchWidth;
   localparam int unsigned GradientWidth = GradientProductWidth + 1;
 
-  // zero step
+  // zero step and bound
   localparam int unsigned StepScale = 24;
   localparam int unsigned StepWideWidth = GradientWidth + StepScale;
   localparam int unsigned StepWidth = ZeroWidth + 1;
   localparam int unsigned StepShiftWidth = 6;
-  localparam int unsigned LeadLsb = 12;
-  localparam int unsigned LeadWidth = EnvelopeWidth - LeadLsb;
+  localparam int unsigned SquareWidth = 2 * ZeroProductWidth;
+  localparam int unsigned BoundWidth = SquareWidth + 1;
+  localparam int unsigned UnitSquare = 2 * CoefFrac;
+  localparam int unsigned MarginBase = 30;
+  localparam int unsigned BoundShift = 10;
 
   // envelopes and ratios
   localparam int unsigned ShiftWidth = 4;
@@ -71,7 +78,9 @@ module cph_aj_notch_datapath
   localparam int unsigned RatioFrac = 4;
   localparam int unsigned LevelWidth = EnvelopeWidth + RatioWidth;
 
-  localparam logic signed [RoundSumWidth-1:0] FilterHalf = RoundSumWidth'(1 << (FilterRound - 1));
+  localparam logic signed [RoundSumWidth-1:0] PredHalf = RoundSumWidth'(1 << (PredRound - 1));
+  localparam logic signed [RoundSumWidth-1:0] FeedbackHalf =
+      RoundSumWidth'(1 << (FeedbackRound - 1));
   localparam logic signed [NotchWidth-1:0] SampleMax = {1'b0, {(NotchWidth - 1) {1'b1}}};
   localparam logic signed [NotchWidth-1:0] SampleMin = {1'b1, {(NotchWidth - 1) {1'b0}}};
   localparam logic signed [StepWidth-1:0] StepMax = {1'b0, {(StepWidth - 1) {1'b1}}};
@@ -96,24 +105,24 @@ module cph_aj_notch_datapath
   } gradient_products_t;
 
   typedef struct packed {
-    logic signed [FilterSumWidth-1:0] i;
-    logic signed [FilterSumWidth-1:0] q;
-  } filter_sum_t;
+    logic signed [SquareWidth-1:0] i;
+    logic signed [SquareWidth-1:0] q;
+  } squares_t;
+
+  typedef struct packed {
+    logic signed [FeedbackWidth-1:0] i;
+    logic signed [FeedbackWidth-1:0] q;
+  } feedback_t;
+
+  typedef struct packed {
+    logic signed [ErrorWidth-1:0] i;
+    logic signed [ErrorWidth-1:0] q;
+  } error_t;
 
   typedef struct packed {
     logic signed [GradientWidth-1:0] i;
     logic signed [GradientWidth-1:0] q;
   } gradient_t;
-
-  typedef struct packed {
-    logic signed [DiffWidth-1:0] i;
-    logic signed [DiffWidth-1:0] q;
-  } diff_t;
-
-  typedef struct packed {
-    logic signed [PoleWidth-1:0] i;
-    logic signed [PoleWidth-1:0] q;
-  } pole_t;
 
   typedef struct packed {
     logic signed [StepWidth-1:0] i;
@@ -137,21 +146,26 @@ module cph_aj_notch_datapath
     logic [RatioWidth-1:0]     release_ratio;
     logic [DwellWidth-1:0]     min_dwell;
     coef_t                     coef;
-    filter_products_t          pu_products;
-    filter_products_t          pv_products;
+    notch_iq_t                 t16;
+    magnitude_t                t2_magnitude;
+    filter_products_t          p_products;
     gradient_products_t        g_products;
-    logic [StepShiftWidth-1:0] step_shift;
+    squares_t                  squares;
+    logic [NotchWidth-1:0]     t2_envelope;
+    logic [BoundWidth-1:0]     bound;
     logic                      dwell_done;
     logic [DwellWidth-1:0]     dwell_next;
     notch_iq_t                 pred;
-    filter_sum_t               pv;
+    feedback_t                 feedback;
     gradient_t                 g;
+    logic [StepShiftWidth-1:0] step_shift;
+    logic                      over;
     notch_iq_t                 u;
-    diff_t                     w;
-    pole_t                     pole;
+    notch_iq_t                 v;
+    error_t                    error;
     magnitude_t                u_magnitude;
     step_t                     step;
-    notch_iq_t                 v;
+    zero_t                     bounded;
     magnitude_t                v_magnitude;
     logic [NotchWidth-1:0]     u_envelope;
     logic [EnvSumWidth-1:0]    ain_weighted;
@@ -177,21 +191,28 @@ module cph_aj_notch_datapath
   endfunction
 
   function automatic logic signed [NotchWidth-1:0] saturate_sample(
-      logic signed [OutSumWidth-1:0] value);
-    if (value[OutSumWidth-1:NotchWidth-1] == '0 || value[OutSumWidth-1:NotchWidth-1] == '1) begin
+      logic signed [PredWideWidth-1:0] value);
+    if (value[PredWideWidth-1:NotchWidth-1] == '0 || value[PredWideWidth-1:NotchWidth-1] == '1) begin
       return value[NotchWidth-1:0];
     end
-    return value[OutSumWidth-1] ? SampleMin : SampleMax;
+    return value[PredWideWidth-1] ? SampleMin : SampleMax;
   endfunction
 
-  function automatic logic [NotchWidth-1:0] saturate_magnitude(logic signed [OutSumWidth-1:0] value,
-                                                               logic [NotchWidth-1:0] negated);
-    if (value[OutSumWidth-1:NotchWidth-1] == '0) begin
-      return value[NotchWidth-1:0];
-    end else if (value[OutSumWidth-1:NotchWidth-1] == '1) begin
-      return negated;
+  function automatic logic signed [NotchWidth-1:0] round_tap(
+      logic signed [PredictorWidth-1:0] value);
+    logic signed [PredictorWidth-TapRound:0] rounded;
+    rounded = (PredictorWidth - TapRound + 1)'(value >>> TapRound) +
+        $signed((PredictorWidth - TapRound + 1)'(value[TapRound-1]));
+    return saturate_sample(PredWideWidth'(rounded));
+  endfunction
+
+  function automatic logic signed [PredictorWidth-1:0] saturate_predictor(
+      logic signed [PredictorSumWidth-1:0] value);
+    if (value[PredictorSumWidth-1:PredictorWidth-1] == '0 ||
+        value[PredictorSumWidth-1:PredictorWidth-1] == '1) begin
+      return value[PredictorWidth-1:0];
     end
-    return value[OutSumWidth-1] ? NotchWidth'(SampleMin) : NotchWidth'(SampleMax);
+    return {value[PredictorSumWidth-1], {(PredictorWidth - 1) {!value[PredictorSumWidth-1]}}};
   endfunction
 
   function automatic logic signed [StepWidth-1:0] saturate_step(
@@ -221,10 +242,10 @@ module cph_aj_notch_datapath
     return (value.i >= value.q) ? i_larger : q_larger;
   endfunction
 
-  function automatic logic [ShiftWidth-1:0] leading_one(logic [LeadWidth-1:0] value);
+  function automatic logic [ShiftWidth-1:0] leading_one(logic [NotchWidth-1:0] value);
     logic [ShiftWidth-1:0] index;
     index = '0;
-    for (int b = 0; b < LeadWidth; b++) begin
+    for (int b = 0; b < NotchWidth; b++) begin
       if (value[b]) begin
         index = ShiftWidth'(b);
       end
@@ -255,7 +276,7 @@ module cph_aj_notch_datapath
   visit_t            s6_d;
   visit_t            s7_d;
 
-  // S0: visit, clamped shifts and the rounded zero
+  // S0: visit, clamped shifts, rounded zero and predictor, regressor magnitudes
   always_comb begin
     s0_d               = '0;
     s0_d.tag           = tag_i;
@@ -273,120 +294,138 @@ module cph_aj_notch_datapath
     end else if (cfg_i.pole_shift > ShiftWidth'(MaxPoleShift)) begin
       s0_d.pole_shift = ShiftWidth'(MaxPoleShift);
     end
-    s0_d.mu_shift = (cfg_i.mu_shift == '0) ? ShiftWidth'(1) : cfg_i.mu_shift;
+    s0_d.mu_shift       = (cfg_i.mu_shift == '0) ? ShiftWidth'(1) : cfg_i.mu_shift;
 
-    s0_d.coef.i   = round_coef(state_i.z.i);
-    s0_d.coef.q   = round_coef(state_i.z.q);
+    s0_d.coef.i         = round_coef(state_i.z.i);
+    s0_d.coef.q         = round_coef(state_i.z.q);
+    s0_d.t16.i          = round_tap(state_i.t.i);
+    s0_d.t16.q          = round_tap(state_i.t.q);
+    s0_d.t2_magnitude.i = magnitude(state_i.t2.i);
+    s0_d.t2_magnitude.q = magnitude(state_i.t2.q);
   end
 
-  // S1: the twelve products, step shift and dwell
+  // S1: the ten products, regressor envelope, bound and dwell
   always_comb begin
     s1_d = s1_q;
 
-    s1_d.pu_products.ii = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.state.u1.i);
-    s1_d.pu_products.qq = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.state.u1.q);
-    s1_d.pu_products.iq = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.state.u1.q);
-    s1_d.pu_products.qi = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.state.u1.i);
-
-    s1_d.pv_products.ii = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.state.v1.i);
-    s1_d.pv_products.qq = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.state.v1.q);
-    s1_d.pv_products.iq = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.state.v1.q);
-    s1_d.pv_products.qi = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.state.v1.i);
+    s1_d.p_products.ii = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.t16.i);
+    s1_d.p_products.qq = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.t16.q);
+    s1_d.p_products.iq = FilterProductWidth'(s1_q.coef.i) * FilterProductWidth'(s1_q.t16.q);
+    s1_d.p_products.qi = FilterProductWidth'(s1_q.coef.q) * FilterProductWidth'(s1_q.t16.i);
 
     s1_d.g_products.ii = GradientProductWidth'(s1_q.state.v1.i) *
-        GradientProductWidth'(s1_q.state.u2.i);
+        GradientProductWidth'(s1_q.state.t2.i);
     s1_d.g_products.qq = GradientProductWidth'(s1_q.state.v1.q) *
-        GradientProductWidth'(s1_q.state.u2.q);
+        GradientProductWidth'(s1_q.state.t2.q);
     s1_d.g_products.iq = GradientProductWidth'(s1_q.state.v1.i) *
-        GradientProductWidth'(s1_q.state.u2.q);
+        GradientProductWidth'(s1_q.state.t2.q);
     s1_d.g_products.qi = GradientProductWidth'(s1_q.state.v1.q) *
-        GradientProductWidth'(s1_q.state.u2.i);
+        GradientProductWidth'(s1_q.state.t2.i);
 
-    // the rounding shift 2 L + mu_shift, less one for the shifter in S3
-    s1_d.step_shift = StepShiftWidth'({leading_one(s1_q.state.ain[EnvelopeWidth-1:LeadLsb]),
-                                       1'b0}) + StepShiftWidth'(s1_q.mu_shift) - StepShiftWidth'(1);
+    s1_d.squares.i = SquareWidth'(s1_q.coef.i) * SquareWidth'(s1_q.coef.i);
+    s1_d.squares.q = SquareWidth'(s1_q.coef.q) * SquareWidth'(s1_q.coef.q);
+
+    s1_d.t2_envelope = envelope(s1_q.t2_magnitude);
+
+    // one's complement of 2^32 + 2^(30 - m), so that the bound test is the sign of one sum
+    s1_d.bound = ~((BoundWidth'(1) << UnitSquare) |
+                   (BoundWidth'(1) << (MarginBase - 32'(s1_q.pole_shift))));
 
     s1_d.dwell_done = s1_q.state.dwell >= s1_q.min_dwell;
     s1_d.dwell_next = (&s1_q.state.dwell) ? s1_q.state.dwell : s1_q.state.dwell + 1'b1;
   end
 
-  // S2: complex sums, prediction
+  // S2: complex sums, prediction, bound test, step shift
   logic signed [RoundSumWidth-1:0] pred_i;
   logic signed [RoundSumWidth-1:0] pred_q;
+  logic signed [RoundSumWidth-1:0] feedback_i;
+  logic signed [RoundSumWidth-1:0] feedback_q;
+  logic signed [   BoundWidth-1:0] bound_sum;
 
   always_comb begin
     s2_d = s2_q;
 
-    pred_i = RoundSumWidth'(s2_q.pu_products.ii) - RoundSumWidth'(s2_q.pu_products.qq) + FilterHalf;
-    pred_q = RoundSumWidth'(s2_q.pu_products.iq) + RoundSumWidth'(s2_q.pu_products.qi) + FilterHalf;
-    s2_d.pred.i = saturate_sample(OutSumWidth'(pred_i >>> FilterRound));
-    s2_d.pred.q = saturate_sample(OutSumWidth'(pred_q >>> FilterRound));
+    pred_i = RoundSumWidth'(s2_q.p_products.ii) - RoundSumWidth'(s2_q.p_products.qq) + PredHalf;
+    pred_q = RoundSumWidth'(s2_q.p_products.iq) + RoundSumWidth'(s2_q.p_products.qi) + PredHalf;
+    s2_d.pred.i = saturate_sample(PredWideWidth'(pred_i >>> PredRound));
+    s2_d.pred.q = saturate_sample(PredWideWidth'(pred_q >>> PredRound));
 
-    s2_d.pv.i = FilterSumWidth'(s2_q.pv_products.ii) - FilterSumWidth'(s2_q.pv_products.qq);
-    s2_d.pv.q = FilterSumWidth'(s2_q.pv_products.iq) + FilterSumWidth'(s2_q.pv_products.qi);
+    feedback_i = RoundSumWidth'(s2_q.p_products.ii) - RoundSumWidth'(s2_q.p_products.qq) +
+        FeedbackHalf;
+    feedback_q = RoundSumWidth'(s2_q.p_products.iq) + RoundSumWidth'(s2_q.p_products.qi) +
+        FeedbackHalf;
+    s2_d.feedback.i = FeedbackWidth'(feedback_i >>> FeedbackRound);
+    s2_d.feedback.q = FeedbackWidth'(feedback_q >>> FeedbackRound);
 
     s2_d.g.i = GradientWidth'(s2_q.g_products.ii) + GradientWidth'(s2_q.g_products.qq);
     s2_d.g.q = GradientWidth'(s2_q.g_products.qi) - GradientWidth'(s2_q.g_products.iq);
+
+    bound_sum = BoundWidth'(s2_q.squares.i) + BoundWidth'(s2_q.squares.q) + $signed(s2_q.bound);
+    s2_d.over = !bound_sum[BoundWidth-1];
+
+    // the rounding shift 2 L + mu_shift, less one for the shifter in S3
+    s2_d.step_shift = StepShiftWidth'({leading_one(s2_q.t2_envelope), 1'b0}) +
+        StepShiftWidth'(s2_q.mu_shift) - StepShiftWidth'(1);
   end
 
-  // S3: input or prediction, pole feedback, zero step
-  logic signed [RoundSumWidth-1:0] pole_i;
-  logic signed [RoundSumWidth-1:0] pole_q;
-
+  // S3: input or prediction, prediction error, predictor error, zero step and bound
   always_comb begin
     s3_d = s3_q;
 
     if (s3_q.in.blank) begin
-      s3_d.u   = s3_q.pred;
-      s3_d.w.i = '0;
-      s3_d.w.q = '0;
+      s3_d.u = s3_q.pred;
+      s3_d.v = '0;
     end else begin
-      s3_d.u   = s3_q.in.sample;
-      s3_d.w.i = DiffWidth'(s3_q.in.sample.i) - DiffWidth'(s3_q.pred.i);
-      s3_d.w.q = DiffWidth'(s3_q.in.sample.q) - DiffWidth'(s3_q.pred.q);
+      s3_d.u = s3_q.in.sample;
+      s3_d.v.i =
+          saturate_sample(PredWideWidth'(DiffWidth'(s3_q.in.sample.i) - DiffWidth'(s3_q.pred.i)));
+      s3_d.v.q =
+          saturate_sample(PredWideWidth'(DiffWidth'(s3_q.in.sample.q) - DiffWidth'(s3_q.pred.q)));
     end
     s3_d.u_magnitude.i = magnitude(s3_d.u.i);
     s3_d.u_magnitude.q = magnitude(s3_d.u.q);
 
-    pole_i = RoundSumWidth'(s3_q.pv.i) - RoundSumWidth'(s3_q.pv.i >>> s3_q.pole_shift) + FilterHalf;
-    pole_q = RoundSumWidth'(s3_q.pv.q) - RoundSumWidth'(s3_q.pv.q >>> s3_q.pole_shift) + FilterHalf;
-    s3_d.pole.i = PoleWidth'(pole_i >>> FilterRound);
-    s3_d.pole.q = PoleWidth'(pole_q >>> FilterRound);
+    s3_d.error.i = ErrorWidth'($signed({s3_d.u.i, TapRound'(0)})) - ErrorWidth'(s3_q.feedback.i);
+    s3_d.error.q = ErrorWidth'($signed({s3_d.u.q, TapRound'(0)})) - ErrorWidth'(s3_q.feedback.q);
 
     // (g << 24) >>> (s - 1), saturated so that one more halving with rounding fits the zero
     s3_d.step.i = saturate_step($signed({s3_q.g.i, StepScale'(0)}) >>> s3_q.step_shift);
     s3_d.step.q = saturate_step($signed({s3_q.g.q, StepScale'(0)}) >>> s3_q.step_shift);
+
+    // z - (z >>> 10) never leaves the zero's range
+    s3_d.bounded = s3_q.state.z;
+    if (s3_q.over) begin
+      s3_d.bounded.i = s3_q.state.z.i - (s3_q.state.z.i >>> BoundShift);
+      s3_d.bounded.q = s3_q.state.z.q - (s3_q.state.z.q >>> BoundShift);
+    end
   end
 
-  // S4: filter output and its magnitude, zero update, input envelope
-  logic signed [OutSumWidth-1:0] v_sum_i;
-  logic signed [OutSumWidth-1:0] v_sum_q;
-  logic        [ NotchWidth-1:0] v_neg_i;
-  logic        [ NotchWidth-1:0] v_neg_q;
-  logic signed [  StepWidth-1:0] zero_sum_i;
-  logic signed [  StepWidth-1:0] zero_sum_q;
+  // S4: state advance, error magnitude, input envelope
+  logic signed [StepWidth-1:0] zero_sum_i;
+  logic signed [StepWidth-1:0] zero_sum_q;
 
   always_comb begin
     s4_d = s4_q;
 
-    v_sum_i = OutSumWidth'(s4_q.w.i) + OutSumWidth'(s4_q.pole.i);
-    v_sum_q = OutSumWidth'(s4_q.w.q) + OutSumWidth'(s4_q.pole.q);
-    v_neg_i = NotchWidth'(-OutSumWidth'(s4_q.w.i) - OutSumWidth'(s4_q.pole.i));
-    v_neg_q = NotchWidth'(-OutSumWidth'(s4_q.w.q) - OutSumWidth'(s4_q.pole.q));
-    s4_d.v.i = saturate_sample(v_sum_i);
-    s4_d.v.q = saturate_sample(v_sum_q);
-    s4_d.v_magnitude.i = saturate_magnitude(v_sum_i, v_neg_i);
-    s4_d.v_magnitude.q = saturate_magnitude(v_sum_q, v_neg_q);
+    s4_d.state.t.i = saturate_predictor(
+        PredictorSumWidth'(s4_q.feedback.i) + PredictorSumWidth'(s4_q.error.i >>> s4_q.pole_shift));
+    s4_d.state.t.q = saturate_predictor(
+        PredictorSumWidth'(s4_q.feedback.q) + PredictorSumWidth'(s4_q.error.q >>> s4_q.pole_shift));
+    s4_d.state.t2 = s4_q.t16;
+    s4_d.state.v1 = s4_q.v;
 
     // rnd of the step by one more bit is a carry into the add, except at the top of the range
-    zero_sum_i = StepWidth'(s4_q.state.z.i) + (s4_q.step.i >>> 1) +
+    zero_sum_i = StepWidth'(s4_q.bounded.i) + (s4_q.step.i >>> 1) +
         $signed(StepWidth'(s4_q.step.i[0] && s4_q.step.i != StepMax));
-    zero_sum_q = StepWidth'(s4_q.state.z.q) + (s4_q.step.q >>> 1) +
+    zero_sum_q = StepWidth'(s4_q.bounded.q) + (s4_q.step.q >>> 1) +
         $signed(StepWidth'(s4_q.step.q[0] && s4_q.step.q != StepMax));
     if (!s4_q.in.blank) begin
       s4_d.state.z.i = saturate_zero(zero_sum_i);
       s4_d.state.z.q = saturate_zero(zero_sum_q);
     end
+
+    s4_d.v_magnitude.i = magnitude(s4_q.v.i);
+    s4_d.v_magnitude.q = magnitude(s4_q.v.q);
 
     // ain + ((e << 12) - ain) >>> p is formed as ((e << 12) + ain (2^p - 1)) >> p, so that each
     // envelope update takes one add here and one in the next stage
@@ -395,9 +434,10 @@ module cph_aj_notch_datapath
         EnvSumWidth'(s4_q.state.ain);
 
     if (!s4_q.active) begin
-      s4_d.state.z = '0;
-      s4_d.u       = '0;
-      s4_d.v       = '0;
+      s4_d.state.z  = '0;
+      s4_d.state.t  = '0;
+      s4_d.state.t2 = '0;
+      s4_d.state.v1 = '0;
     end
   end
 
@@ -497,13 +537,13 @@ module cph_aj_notch_datapath
     s8_q <= s7_d;
   end
 
-  // history and zero at the end of S4
+  // zero and history at the end of S4
   assign hist_valid_o   = valid_q[4];
   assign hist_tag_o     = s4_q.tag;
   assign zero_o         = s4_d.state.z;
-  assign u1_o           = s4_d.u;
-  assign u2_o           = s4_q.active ? s4_q.state.u1 : '0;
-  assign v1_o           = s4_d.v;
+  assign t_o            = s4_d.state.t;
+  assign t2_o           = s4_d.state.t2;
+  assign v1_o           = s4_d.state.v1;
 
   // section output and input envelope at the end of S5
   assign out_valid_o    = valid_q[5];
