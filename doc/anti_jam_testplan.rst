@@ -153,7 +153,7 @@ Register tests
      - staged values read back at once, and the gain code changes only with a commit naming the band
        and carrying ``LOAD_GAIN``, at the next frame
      - Configuration and commits
-   * - ``aj::test_access_first_cycle_after_reset`` (known failure)
+   * - ``aj::test_access_first_cycle_after_reset``
      - a write and a read whose setup phase is the cycle in which ``rst_ni`` rises complete after the
        internal reset, without error, and the write lands
      - Reset
@@ -267,9 +267,6 @@ Known issues
 
    * - test
      - issue
-   * - ``aj::test_access_first_cycle_after_reset``
-     - A write of 0x2A to ``IRQ_ENABLE`` with its setup phase in the cycle in which ``rst_ni`` rises
-       completes two cycles later without ``pslverr_o``, but the register still reads 0.
    * - ``aj::test_strobe_first_cycle_after_reset``
      - A strobe in the cycle after the one in which ``rst_ni`` rises, the last cycle of the internal
        reset, fails the RTL assertion ``FrameAfterAccept`` of ``cph_aj_in`` in the next cycle and stops

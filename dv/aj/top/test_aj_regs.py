@@ -152,8 +152,7 @@ def zeros(count):
     return np.zeros((count, 3), dtype=np.int64), np.zeros((count, 3), dtype=np.int64)
 
 
-# known failure: the write lands nowhere
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_access_first_cycle_after_reset(dut):
     """An access started in the first cycle after rst_ni rises is held until the internal reset ends."""
     bench = Bench(dut, seed=5)
@@ -184,12 +183,15 @@ async def test_access_first_cycle_after_reset(dut):
             problems.append(f"{'write' if write else 'read'} after reset: no pready within 10 cycles")
             dut.s_apb_psel.value = 0
             dut.s_apb_penable.value = 0
+            dut.s_apb_pwrite.value = 0
             continue
         rdata = int(dut.s_apb_prdata.value)
         err = int(dut.s_apb_pslverr.value)
         await bench.edge()
         dut.s_apb_psel.value = 0
         dut.s_apb_penable.value = 0
+        # the apb master leaves pwrite alone on a read
+        dut.s_apb_pwrite.value = 0
         if done < rise + 2:
             problems.append(f"access after reset completed in cycle {done}, inside the internal reset")
         if err:
