@@ -300,8 +300,10 @@ module cph_aj_in
 
   `CPH_ASSERT(AcceptSpacing, accept |-> accept_history_q == '0)
   `CPH_ASSERT(AcceptWhenFree, adc_strobe_i && accept_history_q == '0 |-> accept)
-  `CPH_ASSERT(OverrunOnDrop, overrun_q == $past(adc_strobe_i && !accept))
-  `CPH_ASSERT(FrameAfterAccept, frame_q == $past(accept))
+  // In the last cycle of reset accept already follows a strobe while the flops stay cleared, so the
+  // checks of the next cycle look back only at cycles out of reset.
+  `CPH_ASSERT(OverrunOnDrop, $past(rst_ni) |-> overrun_q == $past(adc_strobe_i && !accept))
+  `CPH_ASSERT(FrameAfterAccept, $past(rst_ni) |-> frame_q == $past(accept))
   `CPH_ASSERT(IndexWhole, accept |-> !carry_q)
   `CPH_ASSERT(IndexStep, frame_q |-> index_q == $past({next_hi_q, next_lo_q}))
   `CPH_ASSERT_KNOWN(FrameKnown, frame_q)

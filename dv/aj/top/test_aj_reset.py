@@ -1,6 +1,5 @@
 import cocotb
 import numpy as np
-from cocotb.regression import SimFailure
 
 from aj_bench import Bench, check
 from aj_cases import mixed
@@ -25,9 +24,7 @@ async def reset_with_strobes(bench, offsets, count=300, seed=15):
     return run, rise
 
 
-# known failure: a strobe in the last cycle of the internal reset stops the simulator on an RTL
-# assertion, so this module runs last and the test is expected to end in that error
-@cocotb.test(expect_error=SimFailure)
+@cocotb.test()
 async def test_strobe_first_cycle_after_reset(dut):
     """Strobes inside the internal reset are ignored; one in the first cycle after it is frame 0."""
     bench = Bench(dut, seed=15)
