@@ -192,8 +192,7 @@ Stream tests
      - strobes 1 to 8 cycles after an accepted one, two in a row, and a strobe nine cycles after an
        accepted one but fewer after a dropped one; ``OVERRUN``, ``irq_o`` and its clear
      - Frames and latency, Interrupt
-   * - ``aj::test_strobe_first_cycle_after_reset`` (known failure, in ``test_aj_reset`` so that it
-       runs last)
+   * - ``aj::test_strobe_first_cycle_after_reset``
      - strobes in the cycles in which ``rst_ni`` rises and after, so the first accepted strobe is the
        first one after the internal reset
      - Reset, Frames and latency
@@ -267,7 +266,9 @@ Known issues
 
    * - test
      - issue
-   * - ``aj::test_strobe_first_cycle_after_reset``
-     - A strobe in the cycle after the one in which ``rst_ni`` rises, the last cycle of the internal
-       reset, fails the RTL assertion ``FrameAfterAccept`` of ``cph_aj_in`` in the next cycle and stops
-       the simulator. A strobe in the cycle in which ``rst_ni`` rises, or two cycles after it, does not.
+   * - ``aj::test_reset_values``, ``aj::test_errors``, the six random tests and every stream test
+       except ``aj::test_commit_at_strobe_edge``
+     - The reference model still computes each notch section with the last input as the regressor and
+       the input envelope for the step, and resets ``mu_shift`` to 8. The RTL follows the one-pole
+       predictor section and the reset value of 10, so these tests disagree with it until the model
+       does too.
