@@ -98,6 +98,12 @@ depend on its own code paths.
        ``max_run`` - 1 hits and sets ``CONTINUOUS``, the re-seeded floor ends an adaptive run, and hit
        runs 31 and 32 samples apart make one and two pulses
      - Pulse blanker
+   * - ``test_section_first_samples_by_hand``, ``test_zero_bound_by_hand``
+     - the zero, predictor, rounded predictor and prediction error of a section over its first five
+       samples by hand at ``m`` = 6 and ``mu_shift`` = 10, with the input turning from I to Q so that
+       the conjugate and the cross terms count, and the bound on ``z18`` just below and above
+       2^32 + 2^24 for both signs and on a blanked sample
+     - Notch cascade
    * - ``test_cw_notch_depth_from_zero_precision``
      - a noise-free tone at three offsets is notched by at least the depth that the 18-bit zero and
        the ADC rounding allow (about 60 dB at ``m`` = 6), and its coherent residue is below the
@@ -110,6 +116,16 @@ depend on its own code paths.
    * - ``test_engage_event_index``, ``test_cascade_takes_two_tones``
      - an engage at sample *m* records output index *m* + 16 and applies from the next sample, and
        two sections take two tones
+     - Notch cascade
+   * - ``test_cw_zero_converges_at_reset``, ``test_cw_notch_output_at_noise_level_at_reset``
+     - at the reset settings, with a CW at J/N 20, 35 and 50 dB, 0.5 and -18 MHz from the band center,
+       over noise of 4 LSB per component: from sample 10,000 to 20,000 section 0 stays engaged, its
+       zero stays within 1e-3 of the tone's ``e^(j 2 pi f / fs)`` (known failure at J/N 20 dB), and
+       the notch output power is within 1 dB of the noise power
+     - Notch cascade
+   * - ``test_noise_engages_no_section``, ``test_zero_stays_inside_bound_at_reset`` (known failure)
+     - at the reset settings 100,000 samples of noise alone engage no section, and ``|z0|`` of every
+       section stays at most 1 + 2^-7 on the noise and in the CW runs above
      - Notch cascade
    * - ``test_gain_loop_holds_target_fraction``, ``test_gain_loop_off_holds_code``
      - on noise the loop settles inside its 7/8 to 9/8 band around the target fraction, and holds its
@@ -267,6 +283,17 @@ Known issues
 
    * - test
      - issue
+   * - model ``test_cw_zero_converges_at_reset`` at J/N 20 dB
+     - The gradient noise of ``mu_shift`` = 10 moves the zero of section 0 up to 5.4e-3 from the tone
+       between samples 10,000 and 20,000, against 1e-3. The notch output is within 0.5 dB of the noise
+       all the same.
+   * - model ``test_zero_stays_inside_bound_at_reset``
+     - On noise ``t`` is far below ``v``, so the normalized steps outrun the ``z >>> 10`` pull of the
+       bound and ``|z0|`` reaches 1.20 in 100,000 samples, past the pole's limit of 1 + 2^-6. In the CW
+       runs all three sections engage on the one tone at sample 4,096, and sections 1 and 2 then adapt
+       on the noise that section 0 leaves and reach 1.15 to 1.24. Until they release at ``min_dwell``
+       their output is unstable and the notch output rises to 49 dB above the noise for about 1,000
+       samples (J/N 50 dB at 0.5 MHz, 39 dB at J/N 35 dB at -18 MHz).
    * - ``aj::test_access_first_cycle_after_reset``
      - A write of 0x2A to ``IRQ_ENABLE`` with its setup phase in the cycle in which ``rst_ni`` rises
        completes two cycles later without ``pslverr_o``, but the register still reads 0.

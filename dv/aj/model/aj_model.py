@@ -70,7 +70,7 @@ BAND_FIELDS = {
     "post": (0x0C, 8, 8, 8),
     "max_run": (0x0C, 16, 16, 1024),
     "m": (0x10, 0, 4, 6),
-    "mu_shift": (0x10, 8, 4, 8),
+    "mu_shift": (0x10, 8, 4, 10),
     "pow_shift": (0x10, 12, 4, 10),
     "engage_ratio": (0x10, 16, 8, 0x30),
     "release_ratio": (0x10, 24, 8, 0x20),
@@ -214,14 +214,14 @@ class StatsSet:
 
 
 class Section:
-    __slots__ = ("zi", "zq", "u1i", "u1q", "u2i", "u2q", "v1i", "v1q", "ain", "aout", "en", "dwell")
+    __slots__ = ("zi", "zq", "ti", "tq", "t2i", "t2q", "v1i", "v1q", "ain", "aout", "en", "dwell")
 
     def __init__(self):
         self.clear()
 
     def clear(self):
         self.zi = self.zq = 0
-        self.u1i = self.u1q = self.u2i = self.u2q = self.v1i = self.v1q = 0
+        self.ti = self.tq = self.t2i = self.t2q = self.v1i = self.v1q = 0
         self.ain = self.aout = 0
         self.en = 0
         self.dwell = 0
@@ -383,8 +383,9 @@ class Band:
         engage_ratio = cfg.engage_ratio
         release_ratio = cfg.release_ratio
         min_dwell = cfg.min_dwell
+        over_limit = (1 << 32) + (1 << (30 - m))
         zi, zq = sec.zi, sec.zq
-        u1i, u1q, u2i, u2q, v1i, v1q = sec.u1i, sec.u1q, sec.u2i, sec.u2q, sec.v1i, sec.v1q
+        ti, tq, t2i, t2q, v1i, v1q = sec.ti, sec.tq, sec.t2i, sec.t2q, sec.v1i, sec.v1q
         ain, aout, en, dwell = sec.ain, sec.aout, sec.en, sec.dwell
         lag = NOTCH_LAG + k
         out = []
@@ -395,20 +396,30 @@ class Band:
             ci = 131071 if ci > 131071 else -131072 if ci < -131072 else ci
             cq = (zq + 128) >> 8
             cq = 131071 if cq > 131071 else -131072 if cq < -131072 else cq
-            pi = (ci * u1i - cq * u1q + 32768) >> 16
-            pi = 32767 if pi > 32767 else -32768 if pi < -32768 else pi
-            pq = (ci * u1q + cq * u1i + 32768) >> 16
-            pq = 32767 if pq > 32767 else -32768 if pq < -32768 else pq
-            pvi = ci * v1i - cq * v1q
-            pvq = ci * v1q + cq * v1i
+            si = (ti + 128) >> 8
+            si = 32767 if si > 32767 else -32768 if si < -32768 else si
+            sq = (tq + 128) >> 8
+            sq = 32767 if sq > 32767 else -32768 if sq < -32768 else sq
+            pi = ci * si - cq * sq
+            pq = ci * sq + cq * si
+            predi = (pi + 32768) >> 16
+            predi = 32767 if predi > 32767 else -32768 if predi < -32768 else predi
+            predq = (pq + 32768) >> 16
+            predq = 32767 if predq > 32767 else -32768 if predq < -32768 else predq
             if b:
-                ui, uq = pi, pq
+                ui, uq = predi, predq
             else:
                 ui, uq = xi, xq
-            vi = ui - pi + ((pvi - (pvi >> m) + 32768) >> 16)
+            vi = ui - predi
             vi = 32767 if vi > 32767 else -32768 if vi < -32768 else vi
-            vq = uq - pq + ((pvq - (pvq >> m) + 32768) >> 16)
+            vq = uq - predq
             vq = 32767 if vq > 32767 else -32768 if vq < -32768 else vq
+            pi = (pi + 128) >> 8
+            pq = (pq + 128) >> 8
+            next_i = pi + (((ui << 8) - pi) >> m)
+            next_i = 8388607 if next_i > 8388607 else -8388608 if next_i < -8388608 else next_i
+            next_q = pq + (((uq << 8) - pq) >> m)
+            next_q = 8388607 if next_q > 8388607 else -8388608 if next_q < -8388608 else next_q
             if en:
                 out.append((vi, vq, b))
             else:
@@ -416,14 +427,20 @@ class Band:
 
             # adaptation, envelopes and engage on non-blanked samples
             if not b:
-                gi = v1i * u2i + v1q * u2q
-                gq = v1q * u2i - v1i * u2q
-                s = 2 * ((ain >> 12).bit_length() - 1 if ain >> 12 else 0) + mu
+                gi = v1i * t2i + v1q * t2q
+                gq = v1q * t2i - v1i * t2q
+                a = -t2i if t2i < 0 else t2i
+                c = -t2q if t2q < 0 else t2q
+                e = a + (c >> 1) if a >= c else c + (a >> 1)
+                s = 2 * (e.bit_length() - 1 if e else 0) + mu
                 half = 1 << (s - 1)
                 di = ((gi << 24) + half) >> s
                 di = 33554431 if di > 33554431 else -33554432 if di < -33554432 else di
                 dq = ((gq << 24) + half) >> s
                 dq = 33554431 if dq > 33554431 else -33554432 if dq < -33554432 else dq
+                if ci * ci + cq * cq > over_limit:
+                    di -= zi >> 10
+                    dq -= zq >> 10
                 zi += di
                 zi = 33554431 if zi > 33554431 else -33554432 if zi < -33554432 else zi
                 zq += dq
@@ -450,12 +467,12 @@ class Band:
                                         frame0 + j - lag + 1 + LATENCY, event_count[k]))
                 elif dwell < 65535:
                     dwell += 1
-            u2i, u2q = u1i, u1q
-            u1i, u1q = ui, uq
+            t2i, t2q = si, sq
+            ti, tq = next_i, next_q
             v1i, v1q = vi, vq
             engaged.append(en)
         sec.zi, sec.zq = zi, zq
-        sec.u1i, sec.u1q, sec.u2i, sec.u2q, sec.v1i, sec.v1q = u1i, u1q, u2i, u2q, v1i, v1q
+        sec.ti, sec.tq, sec.t2i, sec.t2q, sec.v1i, sec.v1q = ti, tq, t2i, t2q, v1i, v1q
         sec.ain, sec.aout, sec.en, sec.dwell = ain, aout, en, dwell
         return out, engaged
 

@@ -1,3 +1,5 @@
+from functools import lru_cache
+
 import numpy as np
 import pytest
 
@@ -216,7 +218,55 @@ def test_pulse_holdoff(gap, pulses):
 
 # notch
 
-def notch_only(m=6, pow_shift=0, mu_shift=8, **fields):
+def section_state(section):
+    return ((section.zi, section.zq), (section.ti, section.tq), (section.t2i, section.t2q),
+            (section.v1i, section.v1q))
+
+
+def test_section_first_samples_by_hand():
+    # m = 6, mu_shift = 10, a 100 LSB input turning from I to Q after two samples
+    band = am.Band(0)
+    cfg = am.BandConfig()
+    samples = [(800, 0, 0), (800, 0, 0), (0, 800, 0), (0, 800, 0), (0, 800, 0)]
+    states = []
+    for sample in samples:
+        out, _ = band.stage_notch(0, [sample], cfg, 0, [], [0, 0, 0])
+        assert out == [sample]
+        states.append(section_state(band.sections[0]))
+
+    # with z0 = 0 the predictor takes (u << 8) >>> 6 = 3200, and t16 = rnd(3200, 8) = 13
+    assert states[0] == ((0, 0), (3200, 0), (0, 0), (800, 0))
+    assert states[1] == ((0, 0), (3200, 0), (13, 0), (800, 0))
+
+    # g = 800 * 13, L = 3 and s = 16, so delta = 10400 << 8
+    assert states[2] == ((2662400, 0), (0, 3200), (13, 0), (0, 800))
+
+    # p = 10400 * 13j, pred = 2j, v = 798j, rnd(p, 8) = 528j, t = 528 + (204272 >>> 6) = 3719;
+    # g = 800j * conj(13) = 10400j
+    assert states[3] == ((2662400, 2662400), (0, 3719), (0, 13), (0, 798))
+
+    # t16 = 15j, p = (-156000, 156000), pred = (-2, 2), v = (2, 798), rnd(p, 8) = (-609, 609),
+    # t = (-609 + (609 >>> 6), 609 + (204191 >>> 6)); g = 798j * conj(13j) = 10374
+    assert states[4] == ((5318144, 2662400), (-600, 3799), (0, 15), (2, 798))
+
+
+@pytest.mark.parametrize("z18,blank,after", [
+    (65600, 0, 65600 << 8),
+    (65700, 0, (65700 << 8) - 16425),
+    (-65700, 0, -(65700 << 8) + 16425),
+    (65700, 1, 65700 << 8),
+])
+def test_zero_bound_by_hand(z18, blank, after):
+    # at m = 6 the bound is 2^32 + 2^24: 65600^2 is below it and 65700^2 above, and the gradient is
+    # zero with t2 = 0
+    band = am.Band(0)
+    section = band.sections[0]
+    section.zi = z18 << 8
+    band.stage_notch(0, [(0, 0, blank)], am.BandConfig(), 0, [], [0, 0, 0])
+    assert (section.zi, section.zq) == (after, 0)
+
+
+def notch_only(m=6, pow_shift=0, mu_shift=10, **fields):
     return block(gain=160, notch_en=1, m=m, pow_shift=pow_shift, mu_shift=mu_shift, min_dwell=64, **fields)
 
 
@@ -292,11 +342,116 @@ def test_cascade_takes_two_tones():
     signal = (900 * np.exp(2j * np.pi * 3e6 / sig.SAMPLE_RATE * n)
               + 300 * np.exp(-2j * np.pi * 7e6 / sig.SAMPLE_RATE * n)
               + sig.thermal_noise(count, 4.0, seed=9))
-    model = block(gain=160, notch_en=7, pow_shift=0, min_dwell=64)
+    model = block(gain=160, notch_en=7, min_dwell=64)
     model.run(*complex_band0(signal))
     zeros = [am.z0_from_register(s.zi + 1j * s.zq) for s in model.bands[0].sections[:2]]
     angles = sorted(np.angle(z) / (2 * np.pi) * sig.SAMPLE_RATE for z in zeros)
     assert abs(angles[0] + 7e6) < 20e3 and abs(angles[1] - 3e6) < 20e3
+
+
+# notch at the reset settings
+
+# 4 LSB of noise per component leaves a CW at J/N 50 dB (1,789 LSB) under full scale
+RESET_SIGMA = 4.0
+RESET_BOUND = 1 + 2.0 ** -(am.BAND_FIELDS["m"][3] + 1)
+
+
+def run_at_reset(signal, trace_from):
+    """Band 0 at the reset settings; returns the run, the notch output by sample and the zeros.
+
+    zeros[k] holds the z register of section k after each frame from trace_from on.
+    """
+    model = Block(bands=(0,))
+    band = model.bands[0]
+    notch = []
+    zeros = [[] for _ in range(am.NUM_SECTIONS)]
+    quant = band.stage_quant
+    section_stage = band.stage_notch
+
+    def quant_probe(samples, cfg):
+        notch.extend(complex(i, q) / 8 for i, q, _ in samples)
+        return quant(samples, cfg)
+
+    def notch_probe(k, samples, cfg, frame0, events, event_count):
+        head = max(0, min(len(samples), trace_from - frame0))
+        out, engaged = section_stage(k, samples[:head], cfg, frame0, events, event_count)
+        section = band.sections[k]
+        for j in range(head, len(samples)):
+            one, en = section_stage(k, samples[j:j + 1], cfg, frame0 + j, events, event_count)
+            out += one
+            engaged += en
+            zeros[k].append(complex(section.zi, section.zq) / 2 ** 24)
+        return out, engaged
+
+    band.stage_quant = quant_probe
+    band.stage_notch = notch_probe
+    result = model.run(*complex_band0(signal))
+    return result, np.asarray(notch[LATENCY:]), [np.asarray(z) for z in zeros]
+
+
+@lru_cache(maxsize=None)
+def cw_at_reset(jn_db, freq):
+    count = 20000
+    settled = slice(10000, count)
+    noise = sig.thermal_noise(count, RESET_SIGMA, seed=31)
+    signal = sig.cw(count, jn_db, freq, RESET_SIGMA, phase=1.0) + noise
+    result, notch, zeros = run_at_reset(signal, 0)
+    tone = np.exp(2j * np.pi * freq / sig.SAMPLE_RATE)
+    zero_error = np.max(np.abs(zeros[0][settled] - tone))
+    noise_i, noise_q = sig.quantize(noise)
+    span = slice(settled.start, notch.size)
+    noise_power = np.mean(noise_i[span] ** 2 + noise_q[span] ** 2)
+    excess = 10 * np.log10(np.mean(np.abs(notch[span]) ** 2) / noise_power)
+    engaged = bool(np.all(result.engaged[settled, 0] & 1))
+    largest = max(float(np.max(np.abs(z))) for z in zeros)
+    return zero_error, excess, engaged, largest
+
+
+JAMMERS = [(jn, freq) for jn in (20, 35, 50) for freq in (0.5e6, -18e6)]
+
+
+def jammer_id(jammer):
+    return "noise" if jammer is None else f"{jammer[0]}dB_{jammer[1] / 1e6:g}MHz"
+
+
+WEAK_JAMMER = pytest.mark.xfail(strict=True, reason="at J/N 20 dB the gradient noise of mu_shift 10 moves the "
+                                "zero up to 5.4e-3 from the tone, though the output stays within 1 dB of the noise")
+OUTSIDE_BOUND = pytest.mark.xfail(strict=True, reason="on noise, and in sections 1 and 2 once section 0 has "
+                                  "taken the tone, the regressor t is far below the prediction error, so the "
+                                  "normalized steps outrun the z >>> 10 pull of the bound and |z0| reaches 1.15 "
+                                  "to 1.24")
+
+
+@pytest.mark.parametrize("jammer", [pytest.param(j, marks=WEAK_JAMMER) if j[0] == 20 else j for j in JAMMERS],
+                         ids=jammer_id)
+def test_cw_zero_converges_at_reset(jammer):
+    zero_error, _, _, _ = cw_at_reset(*jammer)
+    assert zero_error <= 1e-3, zero_error
+
+
+@pytest.mark.parametrize("jammer", JAMMERS, ids=jammer_id)
+def test_cw_notch_output_at_noise_level_at_reset(jammer):
+    _, excess, engaged, _ = cw_at_reset(*jammer)
+    assert engaged
+    assert abs(excess) <= 1.0, excess
+
+
+@lru_cache(maxsize=None)
+def noise_at_reset():
+    result, _, zeros = run_at_reset(sig.thermal_noise(100000, RESET_SIGMA, seed=32), 0)
+    return result, max(float(np.max(np.abs(z))) for z in zeros)
+
+
+def test_noise_engages_no_section():
+    result, _ = noise_at_reset()
+    assert result.events == []
+    assert not result.engaged.any()
+
+
+@pytest.mark.parametrize("jammer", [pytest.param(j, marks=OUTSIDE_BOUND) for j in [None] + JAMMERS], ids=jammer_id)
+def test_zero_stays_inside_bound_at_reset(jammer):
+    largest = noise_at_reset()[1] if jammer is None else cw_at_reset(*jammer)[3]
+    assert largest <= RESET_BOUND, largest
 
 
 # gain loop
@@ -365,7 +520,7 @@ def test_register_resets_and_errors():
     assert model.read(0x100) == (0xFB, False)
     assert model.read(0x108) == (0x0807D050, False)
     assert model.read(0x10C) == (0x04000802, False)
-    assert model.read(0x110) == (0x2030A806, False)
+    assert model.read(0x110) == (0x2030AA06, False)
     assert model.read(0x11C) == (0x294A, False)
     assert model.read(0x160) == (160 << 8, False)
     assert model.read(0x02C) == (0, True)
