@@ -233,6 +233,12 @@ Stream tests
    * - ``aj::test_events``
      - every engage and release record read after it happens, ``STATE`` with it, and each record seen
      - Notch cascade, Registers
+   * - ``aj::test_notch_at_reset_settings``
+     - at the reset settings a CW at J/N 50 dB on L1 and one at 35 dB on L2 over 4 LSB of noise engage
+       all three sections of their band at sample 4,096, and sections 1 and 2 adapt on the residual
+       noise, with their zeros outside the bound, until they release. L5 has noise alone. Outputs, the
+       statistics sets of 1,024-sample windows and every event record and ``STATE`` are bit-exact
+     - Notch cascade
 
 Random tests
 ------------

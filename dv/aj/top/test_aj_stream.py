@@ -510,3 +510,48 @@ async def test_events(dut):
             problems.append(f"event at frame {event.frame} (band {event.band} section {event.section}) never read")
     bench.check_tb(problems)
     check(problems, bench.log)
+
+
+@cocotb.test()
+async def test_notch_at_reset_settings(dut):
+    """At the reset settings strong CWs engage all three sections, which release later; bit-exact."""
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    await bench.write(REG["STATS_WINDOW"], 10)
+    count = 12000
+    sigma = 4.0
+    signals = [sig.cw(count, 50, 0.5e6, sigma, phase=1.0) + sig.thermal_noise(count, sigma, 31),
+               sig.cw(count, 35, -18e6, sigma, phase=2.0) + sig.thermal_noise(count, sigma, 33),
+               sig.thermal_noise(count, sigma, 32)]
+    adc_i, adc_q = sig.adc_bands(signals)
+    gaps = np.where(np.arange(count) % 4 == 0, 10, 9)
+    start = bench.now() + 60
+    planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start))
+    problems = []
+
+    # the stimulus must engage every section of L1 and L2 and release sections 1 and 2
+    for band in (0, 1):
+        for section in range(3):
+            kinds = {e.engage for e in planned.events if (e.band, e.section) == (band, section)}
+            if kinds != ({True} if section == 0 else {True, False}):
+                problems.append(f"band {band} section {section}: engage and release {sorted(kinds)} in the stimulus")
+    if any(e.band == 2 for e in planned.events):
+        problems.append("noise alone engages a section of L5 in the stimulus")
+
+    latches = [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
+    fixed = stats_commands(latches)
+    reads = []
+    for event in planned.events:
+        at = int(planned.frame_cycles[event.frame]) + 40
+        reads += event_reads(event.band, event.section, at)
+        reads.append(Command(at, band_reg(event.band, "STATE"), write=False, tag=("state", event.band)))
+    run = bench.prepare(adc_i, adc_q, gaps, start, place(fixed, reads))
+    await bench.arm(run)
+    await bench.finish(run)
+    expected = bench.expect(run)
+    bench.check_commands(run.commands, problems)
+    bench.check_outputs(run, expected, problems)
+    check_stats(run, expected, problems)
+    check_live_reads(run, expected, problems)
+    bench.check_tb(problems)
+    check(problems, bench.log)
