@@ -237,7 +237,7 @@ Stream tests
      - at the reset settings a CW at J/N 50 dB on L1 and one at 35 dB on L2 over 4 LSB of noise engage
        all three sections of their band at sample 4,096, and sections 1 and 2 adapt on the residual
        noise, with their zeros outside the bound, until they release. L5 has noise alone. Outputs, the
-       statistics sets of 1,024-sample windows and every event record and ``STATE`` are bit-exact
+       statistics sets of 1,024-sample windows and every event record and ``STATE`` are bit-exact.
      - Notch cascade
 
 Random tests
