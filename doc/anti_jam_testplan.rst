@@ -98,6 +98,12 @@ depend on its own code paths.
        ``max_run`` - 1 hits and sets ``CONTINUOUS``, the re-seeded floor ends an adaptive run, and hit
        runs 31 and 32 samples apart make one and two pulses
      - Pulse blanker
+   * - ``test_section_first_samples_by_hand``, ``test_zero_bound_by_hand``
+     - the zero, predictor, rounded predictor and prediction error of a section over its first five
+       samples by hand at ``m`` = 6 and ``mu_shift`` = 10, with the input turning from I to Q so that
+       the conjugate and the cross terms count, and the bound on ``z18`` just below and above
+       2^32 + 2^24 for both signs and on a blanked sample
+     - Notch cascade
    * - ``test_cw_notch_depth_from_zero_precision``
      - a noise-free tone at three offsets is notched by at least the depth that the 18-bit zero and
        the ADC rounding allow (about 60 dB at ``m`` = 6), and its coherent residue is below the
@@ -110,6 +116,16 @@ depend on its own code paths.
    * - ``test_engage_event_index``, ``test_cascade_takes_two_tones``
      - an engage at sample *m* records output index *m* + 16 and applies from the next sample, and
        two sections take two tones
+     - Notch cascade
+   * - ``test_cw_zero_converges_at_reset``, ``test_cw_notch_output_at_noise_level_at_reset``
+     - at the reset settings, with a CW at J/N 20, 35 and 50 dB, 0.5 and -18 MHz from the band center,
+       over noise of 4 LSB per component: from sample 10,000 to 20,000 section 0 stays engaged, its
+       zero stays within 1e-3 of the tone's ``e^(j 2 pi f / fs)`` (known failure at J/N 20 dB), and
+       the notch output power is within 1 dB of the noise power
+     - Notch cascade
+   * - ``test_noise_engages_no_section``, ``test_zero_stays_inside_bound_at_reset`` (known failure)
+     - at the reset settings 100,000 samples of noise alone engage no section, and ``|z0|`` of every
+       section stays at most 1 + 2^-7 on the noise and in the CW runs above
      - Notch cascade
    * - ``test_gain_loop_holds_target_fraction``, ``test_gain_loop_off_holds_code``
      - on noise the loop settles inside its 7/8 to 9/8 band around the target fraction, and holds its
@@ -153,122 +169,3 @@ Register tests
      - staged values read back at once, and the gain code changes only with a commit naming the band
        and carrying ``LOAD_GAIN``, at the next frame
      - Configuration and commits
-   * - ``aj::test_access_first_cycle_after_reset``
-     - a write and a read whose setup phase is the cycle in which ``rst_ni`` rises complete after the
-       internal reset, without error, and the write lands
-     - Reset
-   * - ``aj::test_out_index``
-     - ``OUT_INDEX_LO`` read mid-stream counts the output strobes so far, and ``OUT_INDEX_HI``
-     - Frames and latency, Registers
-
-Stream tests
-------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 42 22
-
-   * - test
-     - checks
-     - rule
-   * - ``aj::test_latency_every_mode``
-     - eight modes bit-exact, and with every stage off the L1 output equals the gain stage of the
-       input 15 samples earlier, computed without the model
-     - Frames and latency
-   * - ``aj::test_mode_changes_mid_stream``
-     - thirteen commits at random cycles turn DC removal, blanking, fixed threshold, clip blanking,
-       each section and the gain loop on and off, some with ``LOAD_GAIN``, bit-exact
-     - Configuration and commits
-   * - ``aj::test_commit_at_strobe_edge``
-     - ``LOAD_GAIN`` commits with their access phase one cycle before, in and one cycle after a
-       strobe, staging writes after the commit with their access phase before, in and after the
-       strobe cycle, and two commits before one frame that add up with ``LOAD_GAIN`` on one of them
-     - Configuration and commits
-   * - ``aj::test_strobe_spacing``
-     - nine, ten and random spacings and gaps of 2,000 and 40,000 cycles, with the output spacing
-       equal to the input spacing
-     - Frames and latency
-   * - ``aj::test_overrun``
-     - strobes 1 to 8 cycles after an accepted one, two in a row, and a strobe nine cycles after an
-       accepted one but fewer after a dropped one; ``OVERRUN``, ``irq_o`` and its clear
-     - Frames and latency, Interrupt
-   * - ``aj::test_strobe_first_cycle_after_reset``
-     - strobes in the cycles in which ``rst_ni`` rises and after, so the first accepted strobe is the
-       first one after the internal reset
-     - Reset, Frames and latency
-   * - ``aj::test_reset_in_traffic``
-     - reset in mid-stream with commits behind it, outputs low through reset, outputs due before the
-       reset, the block starting over from frame 0 after it, an access in the first cycle after
-       ``rst_ni`` rises, and registers back at their reset values
-     - Reset
-   * - ``aj::test_status_and_irq``
-     - every status bit set by its own source, ``irq_o`` for each enable alone, a zero write that
-       clears nothing and a one that clears
-     - Interrupt, Statistics
-   * - ``aj::test_stats_ready_collision``
-     - ``STATS_READY`` cleared in the latch cycle stays set, cleared a cycle later clears,
-       ``STATS_SEQ`` around the latch cycle, and ``irq_o`` rising in the cycle after the latch
-     - Statistics, Interrupt
-   * - ``aj::test_stats_sets``
-     - every set bit-exact with its sequence and index, read between ``STATS_SEQ`` reads, a window
-       restart by a ``STATS_WINDOW`` write, and ``BLANK_FRAC`` set and not set
-     - Statistics
-   * - ``aj::test_events``
-     - every engage and release record read after it happens, ``STATE`` with it, and each record seen
-     - Notch cascade, Registers
-
-Random tests
-------------
-
-``aj::test_random_101`` to ``aj::test_random_606`` (six seeds) each play 12,000 strobes of noise with a random mix of CW, CW switched on mid-run, swept CW, pulse pairs, DC and
-clipping on each band. Every field of every band starts random within its register range, and about
-one commit per 10,000 cycles stages new random configurations for a random band mask, with or
-without ``LOAD_GAIN``, sometimes followed by a ``STATS_WINDOW`` write. The strobes are mostly nine or
-ten cycles apart, with longer gaps and strobes that come too soon. After every statistics latch the
-sequencer reads the whole set, ``STATUS`` (then clears it), ``STATE`` and the event registers of all
-nine sections. Every output sample, every set, every event register and ``STATE`` read, each
-``STATUS`` read and ``irq_o`` against it are checked.
-
-Review cases
-------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 56 30
-
-   * - case
-     - covered by
-     - note
-   * - AJ1
-     - model ``test_run_bound_and_continuous`` and ``test_adaptive_floor_reseeded_ends_a_steady_run``,
-       ``aj::test_status_and_irq`` (a fixed-threshold run past ``max_run``), and the random tests
-     - bit-exact against the RTL
-   * - AJ2
-     - model ``test_engage_event_index``, ``aj::test_events``
-     - the shift itself is measured through ``cph_top`` by the performance tests
-   * - AJ3
-     - model ``test_blanked_samples_do_not_open_the_notch``, bit-exact streams with pulses and tones
-       together
-     -
-   * - AJ4
-     - model ``test_cw_notch_depth_from_zero_precision``
-     - the write-back timing is an assertion of the RTL
-   * - AJ5
-     - the performance tests
-     -
-
-Known issues
-------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
-
-   * - test
-     - issue
-   * - ``aj::test_reset_values``, ``aj::test_errors``, the six random tests and every stream test
-       except ``aj::test_commit_at_strobe_edge``
-     - The reference model still computes each notch section with the last input as the regressor and
-       the input envelope for the step, and resets ``mu_shift`` to 8. The RTL follows the one-pole
-       predictor section and the reset value of 10, so these tests disagree with it until the model
-       does too.
