@@ -259,7 +259,8 @@ For input ``x`` with blank flag ``b``, complex products written out in real part
    t'   = sat(rnd(p, 8) + (((u << 8) - rnd(p, 8)) >>> m), 24)
    out  = en ? v : u
 
-The section passes ``out`` and ``b`` to the next section, and section 2 passes them to the gain stage.
+The section passes ``out``, ``b`` and its ``en`` (as ``prev_en``) to the next section, and section 2
+passes ``out`` and ``b`` to the gain stage.
 The state then advances: ``t2 = t16``, ``t = t'``, ``v1 = v``. A blanked sample therefore feeds the
 section its own prediction ``z0 t[n-1]``, which is ``z0 x[n-1]`` for a steady interferer, so the
 recursion stays in phase with it and the block output is zero.
@@ -271,15 +272,17 @@ the stability limit of the pole:
 .. code-block:: text
 
    g     = v1 * conj(t2)               (state before it advances, 6 fractional bits)
-   L     = index of the leading one of env(t2), 0 when zero
+   L     = index of the leading one of max(env(t2), env(v1) >> 2), 0 when zero
    s     = 2 L + mu_shift
    delta = sat(rnd(g << 24, s), 26)
    over  = z18r^2 + z18i^2 > 2^32 + 2^(30 - m)
    z     = sat(z + delta - (over ? z >>> 10 : 0), 26)
 
-The bound lets ``|z0|`` settle on the unit circle, where a steady interferer puts it, while the pole
-``r z0`` stays inside. A bound at ``|z0| = 1`` would pull the zero off the interferer, and the
-predictor multiplies that error by ``2^m``.
+The error term in the normalizer keeps the steps small on noise, where ``t`` is far below ``v``.
+Without it the zero of a section that sees no interferer walks past the pole's limit. The bound lets
+``|z0|`` settle on the unit circle, where a steady interferer puts it, while the pole ``r z0`` stays
+inside. A bound at ``|z0| = 1`` would pull the zero off the interferer, and the predictor multiplies
+that error by ``2^m``.
 
 and the envelopes follow, with ``env(c) = max(|cr|, |ci|) + (min(|cr|, |ci|) >> 1)`` (16-bit
 unsigned, also used for ``L``):
@@ -289,15 +292,22 @@ unsigned, also used for ``L``):
    ain  = ain  + (((env(u) << 12) - ain)  >>> pow_shift)
    aout = aout + (((env(v) << 12) - aout) >>> pow_shift)
 
-Engage and release use the updated envelopes and ratios with 4 fractional bits:
+Engage and release use the updated envelopes and ratios with 4 fractional bits. Each sample carries
+the engage state that the previous section applied to it (``prev_en``, always 1 into section 0), and
+a section engages only behind an engaged section:
 
 .. code-block:: text
 
    on   = (ain << 4) > aout * engage_ratio
    off  = (ain << 4) < aout * release_ratio
-   if dwell >= min_dwell and not en and on:  en = 1, dwell = 0, engage event
-   elif dwell >= min_dwell and en and off:   en = 0, dwell = 0, release event
-   else:                                     dwell = min(dwell + 1, 65535)
+   if not en and not prev_en:                dwell = 0
+   elif dwell >= min_dwell and not en and on: en = 1, dwell = 0, engage event
+   elif dwell >= min_dwell and en and off:    en = 0, dwell = 0, release event
+   else:                                      dwell = min(dwell + 1, 65535)
+
+Without that rule every section would lock onto the strongest interferer while the sections before it
+are still disengaged, and all of them would engage together at ``min_dwell``. With it, section ``k``
+starts its dwell when section ``k - 1`` engages and by then sees that interferer removed.
 
 On a blanked sample ``z``, ``ain``, ``aout``, ``en`` and ``dwell`` hold. A new ``en`` applies from the
 section's next sample. ``m`` is used clamped to 1 to 12 and ``mu_shift`` to 1 to 15. ``pow_shift``
