@@ -313,7 +313,7 @@ On a blanked sample ``z``, ``ain``, ``aout``, ``en`` and ``dwell`` hold. A new `
 section's next sample. ``m`` is used clamped to 1 to 12 and ``mu_shift`` to 1 to 15. ``pow_shift``
 is 0 to 15. A section that is not engaged passes its input on with the same delay and keeps adapting.
 
-A disabled section passes ``x`` as ``out`` and holds its state cleared. Each engage and release event
+A disabled section passes ``x`` as ``out`` with ``prev_en`` = 1 and holds its state cleared. Each engage and release event
 latches the section's ``z`` and the output index of the first output sample it affects, which is
 ``m + 1 + LATENCY`` for an event at sample ``m``, and counts the event. Firmware reads these in the
 section's event registers.
