@@ -44,6 +44,30 @@ SystemVerilog for one 360 MHz clock on ASAP7.
 
 The ports, registers, records and timing rules are specified in [doc/interface.rst](doc/interface.rst).
 
+## Anti-jam front end
+
+`cph_aj_top` is a companion block of its own, in `rtl/aj/` with the file list `rtl/cph_aj.f`, the
+specification [doc/anti_jam.rst](doc/anti_jam.rst), the register header `sw/cph_aj_regs.h` and its
+tests in `dv/aj/`. It sits between three 12-bit ADCs and the engine's sample ports, which it drives
+with no glue, and it reuses only the engine's common wrappers.
+
+```
+ adc_l1/l2/l5 ──► cph_aj_in ──► cph_aj_blank ──────► cph_aj_notch ─────────► cph_aj_quant ──► sample_l1/l2/l5
+ adc_strobe       strobe check  envelope, floor,    3 sections per band,    gain loop,       sample_strobe
+                  DC removal    look-ahead, pre     one datapath for all    4-bit I and Q
+                  input stats   and post extension  nine, engage/release
+                                        cph_aj_regs: APB4, staged commits, statistics, irq_o
+```
+
+- One fixed latency of 15 samples in every mode and through every commit. The output strobe is the
+  accepted input strobe delayed by six cycles.
+- Pulse blanking with an adaptive or fixed threshold, up to 8 samples of pre-extension and 255 of
+  post-extension, clip blanking, a bound on continuous blanking and a pulse count with hold-off.
+- Three cascaded adaptive complex notch sections per band on one time-multiplexed datapath, with
+  engage and release events that carry the zero and the output index they take effect at, so that
+  firmware can correct the notch's code and carrier shift.
+- Per-band gain loop and 4-bit requantization, statistics latched as one set per window.
+
 ## Using it
 
 | command | what it does |
