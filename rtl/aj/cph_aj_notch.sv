@@ -47,7 +47,7 @@ module cph_aj_notch
   logic           [   DwellWidth-1:0] dwell_q         [NumNotches];
 
   // section inputs, last section outputs by frame parity, output port
-  notch_out_t                         input_q         [  NumBands] [NumSections];
+  section_in_t                        input_q         [  NumBands] [NumSections];
   notch_out_t                         out_buffer_q    [         2] [   NumBands];
   notch_out_t     [     NumBands-1:0] out_q;
   logic                               parity_q;
@@ -83,7 +83,7 @@ module cph_aj_notch
   logic                               out_valid;
   logic           [     TagWidth-1:0] out_tag_bits;
   tag_t                               out_tag;
-  notch_out_t                         out_sample;
+  section_in_t                        out_sample;
   logic           [EnvelopeWidth-1:0] ain_next;
   logic                               aout_valid;
   logic           [     TagWidth-1:0] aout_tag_bits;
@@ -236,12 +236,14 @@ module cph_aj_notch
           input_q[n][0].sample.i <= NotchWidth'(in_i[n].sample.i) <<< NotchFrac;
           input_q[n][0].sample.q <= NotchWidth'(in_i[n].sample.q) <<< NotchFrac;
           input_q[n][0].blank    <= in_i[n].blank;
+          input_q[n][0].prev_en  <= 1'b1;
         end
       end
 
       if (out_valid) begin
         if (out_tag.position == LastPosition) begin
-          out_buffer_q[out_tag.parity][out_tag.band] <= out_sample;
+          out_buffer_q[out_tag.parity][out_tag.band].sample <= out_sample.sample;
+          out_buffer_q[out_tag.parity][out_tag.band].blank  <= out_sample.blank;
         end else begin
           input_q[out_tag.band][out_tag.position+1'b1] <= out_sample;
         end

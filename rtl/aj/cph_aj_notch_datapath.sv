@@ -11,7 +11,7 @@ module cph_aj_notch_datapath
     input logic                          valid_i,
     input logic           [TagWidth-1:0] tag_i,
     input logic                          active_i,
-    input notch_out_t                    in_i,
+    input section_in_t                   in_i,
     input section_state_t                state_i,
     input band_cfg_t                     cfg_i,
 
@@ -22,10 +22,10 @@ module cph_aj_notch_datapath
     output notch_iq_t                 t2_o,
     output notch_iq_t                 v1_o,
 
-    output logic                           out_valid_o,
-    output logic       [     TagWidth-1:0] out_tag_o,
-    output notch_out_t                     out_o,
-    output logic       [EnvelopeWidth-1:0] ain_o,
+    output logic                            out_valid_o,
+    output logic        [     TagWidth-1:0] out_tag_o,
+    output section_in_t                     out_o,
+    output logic        [EnvelopeWidth-1:0] ain_o,
 
     output logic                     aout_valid_o,
     output logic [     TagWidth-1:0] aout_tag_o,
@@ -63,6 +63,7 @@ module cph_aj_notch_datapath
   localparam int unsigned StepWideWidth = GradientWidth + StepScale;
   localparam int unsigned StepWidth = ZeroWidth + 1;
   localparam int unsigned StepShiftWidth = 6;
+  localparam int unsigned NormalizerShift = 2;
   localparam int unsigned SquareWidth = 2 * ZeroProductWidth;
   localparam int unsigned BoundWidth = SquareWidth + 1;
   localparam int unsigned UnitSquare = 2 * CoefFrac;
@@ -137,7 +138,7 @@ module cph_aj_notch_datapath
   typedef struct packed {
     logic [TagWidth-1:0]       tag;
     logic                      active;
-    notch_out_t                in;
+    section_in_t               in;
     section_state_t            state;
     logic [ShiftWidth-1:0]     pole_shift;
     logic [ShiftWidth-1:0]     mu_shift;
@@ -148,10 +149,12 @@ module cph_aj_notch_datapath
     coef_t                     coef;
     notch_iq_t                 t16;
     magnitude_t                t2_magnitude;
+    magnitude_t                v1_magnitude;
     filter_products_t          p_products;
     gradient_products_t        g_products;
     squares_t                  squares;
     logic [NotchWidth-1:0]     t2_envelope;
+    logic [NotchWidth-1:0]     v1_envelope;
     logic [BoundWidth-1:0]     bound;
     logic                      dwell_done;
     logic [DwellWidth-1:0]     dwell_next;
@@ -302,9 +305,11 @@ module cph_aj_notch_datapath
     s0_d.t16.q          = round_tap(state_i.t.q);
     s0_d.t2_magnitude.i = magnitude(state_i.t2.i);
     s0_d.t2_magnitude.q = magnitude(state_i.t2.q);
+    s0_d.v1_magnitude.i = magnitude(state_i.v1.i);
+    s0_d.v1_magnitude.q = magnitude(state_i.v1.q);
   end
 
-  // S1: the ten products, regressor envelope, bound and dwell
+  // S1: the ten products, regressor and error envelopes, bound and dwell
   always_comb begin
     s1_d = s1_q;
 
@@ -326,6 +331,7 @@ module cph_aj_notch_datapath
     s1_d.squares.q = SquareWidth'(s1_q.coef.q) * SquareWidth'(s1_q.coef.q);
 
     s1_d.t2_envelope = envelope(s1_q.t2_magnitude);
+    s1_d.v1_envelope = envelope(s1_q.v1_magnitude);
 
     // one's complement of 2^32 + 2^(30 - m), so that the bound test is the sign of one sum
     s1_d.bound = ~((BoundWidth'(1) << UnitSquare) |
@@ -341,6 +347,7 @@ module cph_aj_notch_datapath
   logic signed [RoundSumWidth-1:0] feedback_i;
   logic signed [RoundSumWidth-1:0] feedback_q;
   logic signed [   BoundWidth-1:0] bound_sum;
+  logic        [   NotchWidth-1:0] normalizer;
 
   always_comb begin
     s2_d = s2_q;
@@ -363,8 +370,12 @@ module cph_aj_notch_datapath
     bound_sum = BoundWidth'(s2_q.squares.i) + BoundWidth'(s2_q.squares.q) + $signed(s2_q.bound);
     s2_d.over = !bound_sum[BoundWidth-1];
 
+    // The maximum of the two envelopes is replaced by their OR, which has the same leading one and
+    // needs no compare ahead of the encoder.
+    normalizer = s2_q.t2_envelope | (s2_q.v1_envelope >> NormalizerShift);
+
     // the rounding shift 2 L + mu_shift, less one for the shifter in S3
-    s2_d.step_shift = StepShiftWidth'({leading_one(s2_q.t2_envelope), 1'b0}) +
+    s2_d.step_shift = StepShiftWidth'({leading_one(normalizer), 1'b0}) +
         StepShiftWidth'(s2_q.mu_shift) - StepShiftWidth'(1);
   end
 
@@ -443,6 +454,7 @@ module cph_aj_notch_datapath
 
   // S5: section output, input envelope update, output envelope
   notch_iq_t                   section_out;
+  logic                        section_en;
   logic      [EnvSumWidth-1:0] ain_sum;
 
   always_comb begin
@@ -450,8 +462,10 @@ module cph_aj_notch_datapath
 
     if (!s5_q.active) begin
       section_out = s5_q.in.sample;
+      section_en  = 1'b1;
     end else begin
       section_out = s5_q.state.en ? s5_q.v : s5_q.u;
+      section_en  = s5_q.state.en;
     end
 
     ain_sum = EnvSumWidth'({s5_q.u_envelope, EnvScale'(0)}) + s5_q.ain_weighted;
@@ -494,12 +508,14 @@ module cph_aj_notch_datapath
   logic                  on;
   logic                  off;
   logic                  decide;
+  logic                  idle;
 
   assign input_level = LevelWidth'({s8_q.ain_next, RatioFrac'(0)});
   assign on          = input_level > s8_q.engage_level;
   assign off         = input_level < s8_q.release_level;
+  assign idle        = !s8_q.state.en && !s8_q.in.prev_en;
   assign decide      = s8_q.active && !s8_q.in.blank && s8_q.dwell_done;
-  assign engage_o    = valid_q[8] && decide && !s8_q.state.en && on;
+  assign engage_o    = valid_q[8] && decide && !idle && !s8_q.state.en && on;
   assign release_o   = valid_q[8] && decide && s8_q.state.en && off;
 
   always_comb begin
@@ -509,7 +525,9 @@ module cph_aj_notch_datapath
       en_o    = 1'b0;
       dwell_o = '0;
     end else if (!s8_q.in.blank) begin
-      if (engage_o || release_o) begin
+      if (idle) begin
+        dwell_o = '0;
+      end else if (engage_o || release_o) begin
         en_o    = engage_o;
         dwell_o = '0;
       end else begin
@@ -550,6 +568,7 @@ module cph_aj_notch_datapath
   assign out_tag_o      = s5_q.tag;
   assign out_o.sample   = section_out;
   assign out_o.blank    = s5_q.in.blank;
+  assign out_o.prev_en  = section_en;
   assign ain_o          = s5_d.ain_next;
 
   // output envelope at the end of S6
@@ -568,6 +587,7 @@ module cph_aj_notch_datapath
 
   `CPH_ASSERT_KNOWN(valid_known, valid_q)
   `CPH_ASSERT(one_event, !(engage_o && release_o))
+  `CPH_ASSERT(engage_behind_engaged, engage_o |-> s8_q.in.prev_en)
   `CPH_ASSERT(blank_holds_zero,
               valid_q[4] && s4_q.active && s4_q.in.blank |-> zero_o == s4_q.state.z)
   `CPH_ASSERT(ain_in_range,

@@ -95,6 +95,12 @@ package cph_aj_pkg;
   } notch_out_t;
 
   typedef struct packed {
+    notch_iq_t sample;
+    logic blank;
+    logic prev_en;
+  } section_in_t;
+
+  typedef struct packed {
     logic valid;
     logic engage;
     section_t section;
