@@ -252,6 +252,7 @@ class Band:
         self.line_entry = [(0, 0, 0)]
         self.line_decision = [(0, 0, 0)] * (DECISION_LAG - ENTRY_LAG)
         self.line_notch = [[(0, 0, 0)] for _ in range(NUM_SECTIONS)]
+        self.line_prev_en = [[1]] + [[0] for _ in range(NUM_SECTIONS - 1)]
         self.line_quant = [(0, 0, 0)] * (QUANT_LAG - NOTCH_LAG - NUM_SECTIONS + 1)
         self.clear_stats()
 
@@ -372,8 +373,10 @@ class Band:
         self.acc.blanked += blanked
         return out
 
-    def stage_notch(self, k, samples, cfg, frame0, events, event_count):
+    def stage_notch(self, k, samples, cfg, frame0, events, event_count, prev_en=None):
         sec = self.sections[k]
+        if prev_en is None:
+            prev_en = [1] * len(samples)
         if not (cfg.notch_en >> k & 1):
             sec.clear()
             return samples, [0] * len(samples)
@@ -432,6 +435,11 @@ class Band:
                 a = -t2i if t2i < 0 else t2i
                 c = -t2q if t2q < 0 else t2q
                 e = a + (c >> 1) if a >= c else c + (a >> 1)
+                a = -v1i if v1i < 0 else v1i
+                c = -v1q if v1q < 0 else v1q
+                ev = (a + (c >> 1) if a >= c else c + (a >> 1)) >> 2
+                if ev > e:
+                    e = ev
                 s = 2 * (e.bit_length() - 1 if e else 0) + mu
                 half = 1 << (s - 1)
                 di = ((gi << 24) + half) >> s
@@ -453,7 +461,9 @@ class Band:
                 c = -vq if vq < 0 else vq
                 e = a + (c >> 1) if a >= c else c + (a >> 1)
                 aout += ((e << 12) - aout) >> pow_shift
-                if dwell >= min_dwell and not en and (ain << 4) > aout * engage_ratio:
+                if not en and not prev_en[j]:
+                    dwell = 0
+                elif dwell >= min_dwell and not en and (ain << 4) > aout * engage_ratio:
                     en = 1
                     dwell = 0
                     event_count[k] += 1
@@ -529,11 +539,21 @@ class Band:
         self.line_decision = fed[count:]
         fed = self.stage_decision(fed, count, cfg)
         engaged = []
+        prev_en = [1] * count
         for k in range(NUM_SECTIONS):
             fed = self.line_notch[k] + fed
             self.line_notch[k] = fed[count:]
-            fed, en = self.stage_notch(k, fed[:count], cfg, frame0, events, event_count)
+            prev_en = self.line_prev_en[k] + prev_en
+            self.line_prev_en[k] = prev_en[count:]
+            held = self.sections[k].en
+            fed, en = self.stage_notch(k, fed[:count], cfg, frame0, events, event_count, prev_en[:count])
             engaged.append(en)
+
+            # a new en applies from the next sample, and a disabled section passes 1
+            if cfg.notch_en >> k & 1:
+                prev_en = ([held] + en)[:count]
+            else:
+                prev_en = [1] * count
         fed = self.line_quant + fed
         self.line_quant = fed[count:]
         out_i, out_q, gains = self.stage_quant(fed[:count], cfg)
