@@ -169,3 +169,133 @@ Register tests
      - staged values read back at once, and the gain code changes only with a commit naming the band
        and carrying ``LOAD_GAIN``, at the next frame
      - Configuration and commits
+   * - ``aj::test_access_first_cycle_after_reset``
+     - a write and a read whose setup phase is the cycle in which ``rst_ni`` rises complete after the
+       internal reset, without error, and the write lands
+     - Reset
+   * - ``aj::test_out_index``
+     - ``OUT_INDEX_LO`` read mid-stream counts the output strobes so far, and ``OUT_INDEX_HI``
+     - Frames and latency, Registers
+
+Stream tests
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 42 22
+
+   * - test
+     - checks
+     - rule
+   * - ``aj::test_latency_every_mode``
+     - eight modes bit-exact, and with every stage off the L1 output equals the gain stage of the
+       input 15 samples earlier, computed without the model
+     - Frames and latency
+   * - ``aj::test_mode_changes_mid_stream``
+     - thirteen commits at random cycles turn DC removal, blanking, fixed threshold, clip blanking,
+       each section and the gain loop on and off, some with ``LOAD_GAIN``, bit-exact
+     - Configuration and commits
+   * - ``aj::test_commit_at_strobe_edge``
+     - ``LOAD_GAIN`` commits with their access phase one cycle before, in and one cycle after a
+       strobe, staging writes after the commit with their access phase before, in and after the
+       strobe cycle, and two commits before one frame that add up with ``LOAD_GAIN`` on one of them
+     - Configuration and commits
+   * - ``aj::test_strobe_spacing``
+     - nine, ten and random spacings and gaps of 2,000 and 40,000 cycles, with the output spacing
+       equal to the input spacing
+     - Frames and latency
+   * - ``aj::test_overrun``
+     - strobes 1 to 8 cycles after an accepted one, two in a row, and a strobe nine cycles after an
+       accepted one but fewer after a dropped one; ``OVERRUN``, ``irq_o`` and its clear
+     - Frames and latency, Interrupt
+   * - ``aj::test_strobe_first_cycle_after_reset``
+     - strobes in the cycles in which ``rst_ni`` rises and after, so the first accepted strobe is the
+       first one after the internal reset
+     - Reset, Frames and latency
+   * - ``aj::test_reset_in_traffic``
+     - reset in mid-stream with commits behind it, outputs low through reset, outputs due before the
+       reset, the block starting over from frame 0 after it, an access in the first cycle after
+       ``rst_ni`` rises, and registers back at their reset values
+     - Reset
+   * - ``aj::test_status_and_irq``
+     - every status bit set by its own source, ``irq_o`` for each enable alone, a zero write that
+       clears nothing and a one that clears
+     - Interrupt, Statistics
+   * - ``aj::test_stats_ready_collision``
+     - ``STATS_READY`` cleared in the latch cycle stays set, cleared a cycle later clears,
+       ``STATS_SEQ`` around the latch cycle, and ``irq_o`` rising in the cycle after the latch
+     - Statistics, Interrupt
+   * - ``aj::test_stats_sets``
+     - every set bit-exact with its sequence and index, read between ``STATS_SEQ`` reads, a window
+       restart by a ``STATS_WINDOW`` write, and ``BLANK_FRAC`` set and not set
+     - Statistics
+   * - ``aj::test_events``
+     - every engage and release record read after it happens, ``STATE`` with it, and each record seen
+     - Notch cascade, Registers
+   * - ``aj::test_notch_at_reset_settings``
+     - at the reset settings a CW at J/N 50 dB on L1 and one at 35 dB on L2 over 4 LSB of noise engage
+       all three sections of their band at sample 4,096, and sections 1 and 2 adapt on the residual
+       noise, with their zeros outside the bound, until they release. L5 has noise alone. Outputs, the
+       statistics sets of 1,024-sample windows and every event record and ``STATE`` are bit-exact.
+     - Notch cascade
+
+Random tests
+------------
+
+``aj::test_random_101`` to ``aj::test_random_606`` (six seeds) each play 12,000 strobes of noise with a random mix of CW, CW switched on mid-run, swept CW, pulse pairs, DC and
+clipping on each band. Every field of every band starts random within its register range, and about
+one commit per 10,000 cycles stages new random configurations for a random band mask, with or
+without ``LOAD_GAIN``, sometimes followed by a ``STATS_WINDOW`` write. The strobes are mostly nine or
+ten cycles apart, with longer gaps and strobes that come too soon. After every statistics latch the
+sequencer reads the whole set, ``STATUS`` (then clears it), ``STATE`` and the event registers of all
+nine sections. Every output sample, every set, every event register and ``STATE`` read, each
+``STATUS`` read and ``irq_o`` against it are checked.
+
+Review cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - case
+     - covered by
+     - note
+   * - AJ1
+     - model ``test_run_bound_and_continuous`` and ``test_adaptive_floor_reseeded_ends_a_steady_run``,
+       ``aj::test_status_and_irq`` (a fixed-threshold run past ``max_run``), and the random tests
+     - bit-exact against the RTL
+   * - AJ2
+     - model ``test_engage_event_index``, ``aj::test_events``
+     - the shift itself is measured through ``cph_top`` by the performance tests
+   * - AJ3
+     - model ``test_blanked_samples_do_not_open_the_notch``, bit-exact streams with pulses and tones
+       together
+     -
+   * - AJ4
+     - model ``test_cw_notch_depth_from_zero_precision``
+     - the write-back timing is an assertion of the RTL
+   * - AJ5
+     - the performance tests
+     -
+
+Known issues
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - test
+     - issue
+   * - model ``test_cw_zero_converges_at_reset`` at J/N 20 dB
+     - The gradient noise of ``mu_shift`` = 10 moves the zero of section 0 up to 5.4e-3 from the tone
+       between samples 10,000 and 20,000, against 1e-3. The notch output is within 0.5 dB of the noise
+       all the same.
+   * - model ``test_zero_stays_inside_bound_at_reset``
+     - On noise ``t`` is far below ``v``, so the normalized steps outrun the ``z >>> 10`` pull of the
+       bound and ``|z0|`` reaches 1.20 in 100,000 samples, past the pole's limit of 1 + 2^-6. In the CW
+       runs all three sections engage on the one tone at sample 4,096, and sections 1 and 2 then adapt
+       on the noise that section 0 leaves and reach 1.15 to 1.24. Until they release at ``min_dwell``
+       their output is unstable and the notch output rises to 49 dB above the noise for about 1,000
+       samples (J/N 50 dB at 0.5 MHz, 39 dB at J/N 35 dB at -18 MHz).
