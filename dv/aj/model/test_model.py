@@ -238,16 +238,15 @@ def test_section_first_samples_by_hand():
     assert states[0] == ((0, 0), (3200, 0), (0, 0), (800, 0))
     assert states[1] == ((0, 0), (3200, 0), (13, 0), (800, 0))
 
-    # g = 800 * 13, L = 3 and s = 16, so delta = 10400 << 8
-    assert states[2] == ((2662400, 0), (0, 3200), (13, 0), (0, 800))
+    # g = 800 * 13, and env(v1) >> 2 = 200 outweighs env(t2) = 13, so L = 7, s = 24 and delta = 10400
+    assert states[2] == ((10400, 0), (0, 3200), (13, 0), (0, 800))
 
-    # p = 10400 * 13j, pred = 2j, v = 798j, rnd(p, 8) = 528j, t = 528 + (204272 >>> 6) = 3719;
-    # g = 800j * conj(13) = 10400j
-    assert states[3] == ((2662400, 2662400), (0, 3719), (0, 13), (0, 798))
+    # z18 = 41, p = 533j, pred = 0, rnd(p, 8) = 2j, t = 2 + (204798 >>> 6) = 3201; g = 800j * conj(13) = 10400j
+    assert states[3] == ((10400, 10400), (0, 3201), (0, 13), (0, 800))
 
-    # t16 = 15j, p = (-156000, 156000), pred = (-2, 2), v = (2, 798), rnd(p, 8) = (-609, 609),
-    # t = (-609 + (609 >>> 6), 609 + (204191 >>> 6)); g = 798j * conj(13j) = 10374
-    assert states[4] == ((5318144, 2662400), (-600, 3799), (0, 15), (2, 798))
+    # p = (-533, 533), pred = 0, rnd(p, 8) = (-2, 2), t = (-2 + (2 >>> 6), 2 + (204798 >>> 6));
+    # g = 800j * conj(13j) = 10400
+    assert states[4] == ((20800, 10400), (-2, 3201), (0, 13), (0, 800))
 
 
 @pytest.mark.parametrize("z18,blank,after", [
@@ -336,6 +335,34 @@ def test_engage_event_index():
     assert model.event_words(0, 0)[0x00] & 3 == 3
 
 
+def test_section_waits_for_the_section_before():
+    count = 3000
+    signal = 600 * np.exp(2j * np.pi * 2e6 / sig.SAMPLE_RATE * np.arange(count))
+    adc_i, adc_q = complex_band0(signal)
+    model = notch_only()
+    band = model.bands[0]
+    section = band.sections[0]
+    model.run(np.zeros((0, 3)), np.zeros((0, 3)))
+    samples = [(int(i) << 3, int(q) << 3, 0) for i, q in zip(adc_i[:, 0], adc_q[:, 0])]
+
+    # held back, the section adapts but neither engages nor counts its dwell
+    events = []
+    band.stage_notch(0, samples[:2000], model.active[0], 0, events, [0, 0, 0], [0] * 2000)
+    assert events == [] and not section.en and section.dwell == 0
+    held = section.zi, section.zq
+    assert held != (0, 0)
+
+    # a blanked sample holds the dwell even behind a disengaged section
+    section.dwell = 5
+    band.stage_notch(0, [(0, 0, 1)], model.active[0], 2000, events, [0, 0, 0], [0])
+    assert section.dwell == 5
+    section.dwell = 0
+
+    # released, it engages once its dwell reaches min_dwell = 64
+    band.stage_notch(0, samples[2001:], model.active[0], 2001, events, [0, 0, 0], [1] * (count - 2001))
+    assert [(e.engage, e.frame) for e in events] == [(True, 2001 + 64)]
+
+
 def test_cascade_takes_two_tones():
     count = 60000
     n = np.arange(count)
@@ -372,12 +399,12 @@ def run_at_reset(signal, trace_from):
         notch.extend(complex(i, q) / 8 for i, q, _ in samples)
         return quant(samples, cfg)
 
-    def notch_probe(k, samples, cfg, frame0, events, event_count):
+    def notch_probe(k, samples, cfg, frame0, events, event_count, prev_en):
         head = max(0, min(len(samples), trace_from - frame0))
-        out, engaged = section_stage(k, samples[:head], cfg, frame0, events, event_count)
+        out, engaged = section_stage(k, samples[:head], cfg, frame0, events, event_count, prev_en[:head])
         section = band.sections[k]
         for j in range(head, len(samples)):
-            one, en = section_stage(k, samples[j:j + 1], cfg, frame0 + j, events, event_count)
+            one, en = section_stage(k, samples[j:j + 1], cfg, frame0 + j, events, event_count, prev_en[j:j + 1])
             out += one
             engaged += en
             zeros[k].append(complex(section.zi, section.zq) / 2 ** 24)
@@ -415,11 +442,14 @@ def jammer_id(jammer):
 
 
 WEAK_JAMMER = pytest.mark.xfail(strict=True, reason="at J/N 20 dB the gradient noise of mu_shift 10 moves the "
-                                "zero up to 5.4e-3 from the tone, though the output stays within 1 dB of the noise")
-OUTSIDE_BOUND = pytest.mark.xfail(strict=True, reason="on noise, and in sections 1 and 2 once section 0 has "
-                                  "taken the tone, the regressor t is far below the prediction error, so the "
-                                  "normalized steps outrun the z >>> 10 pull of the bound and |z0| reaches 1.15 "
-                                  "to 1.24")
+                                "zero up to 5.1e-3 from the tone, though the output stays within 0.5 dB of the noise")
+OUTSIDE_BOUND = pytest.mark.xfail(strict=True, reason="every section overshoots to |z0| = 1.04 to 1.06 while it "
+                                  "acquires the tone, and sections 1 and 2 stay at 1.02 to 1.03 on the output of "
+                                  "section 0")
+LINGERING_ENVELOPE = pytest.mark.xfail(strict=True, reason="at J/N 50 dB the ain of section 1 still holds the "
+                                       "removed tone when its dwell ends (ain / aout = 5.7 after 4,096 samples at "
+                                       "pow_shift 10), so it engages 4,098 samples after section 0 and releases "
+                                       "4,097 samples later")
 
 
 @pytest.mark.parametrize("jammer", [pytest.param(j, marks=WEAK_JAMMER) if j[0] == 20 else j for j in JAMMERS],
@@ -448,10 +478,26 @@ def test_noise_engages_no_section():
     assert not result.engaged.any()
 
 
-@pytest.mark.parametrize("jammer", [pytest.param(j, marks=OUTSIDE_BOUND) for j in [None] + JAMMERS], ids=jammer_id)
+@pytest.mark.parametrize("jammer", [None] + [pytest.param(j, marks=OUTSIDE_BOUND) for j in JAMMERS], ids=jammer_id)
 def test_zero_stays_inside_bound_at_reset(jammer):
     largest = noise_at_reset()[1] if jammer is None else cw_at_reset(*jammer)[3]
     assert largest <= RESET_BOUND, largest
+
+
+@lru_cache(maxsize=None)
+def one_cw_cascade_at_reset(jn_db, freq):
+    count = 50000
+    signal = sig.cw(count, jn_db, freq, RESET_SIGMA, phase=1.0) + sig.thermal_noise(count, RESET_SIGMA, seed=33)
+    return Block(bands=(0,)).run(*complex_band0(signal))
+
+
+@pytest.mark.parametrize("jammer", [pytest.param(j, marks=LINGERING_ENVELOPE) if j[0] == 50 else j for j in JAMMERS],
+                         ids=jammer_id)
+def test_one_cw_engages_section_0_only_at_reset(jammer):
+    result = one_cw_cascade_at_reset(*jammer)
+    assert [(e.section, e.engage) for e in result.events] == [(0, True)]
+    assert not (result.engaged[:, 0] & 6).any()
+    assert result.engaged[-1, 0] == 1
 
 
 # gain loop
