@@ -101,6 +101,7 @@ depend on its own code paths.
    * - ``test_section_first_samples_by_hand``, ``test_zero_bound_by_hand``
      - the zero, predictor, rounded predictor and prediction error of a section over its first five
        samples by hand at ``m`` = 6 and ``mu_shift`` = 10, with the input turning from I to Q so that
+       the error envelope sets the step normalizer,
        the conjugate and the cross terms count, and the bound on ``z18`` just below and above
        2^32 + 2^24 for both signs and on a blanked sample
      - Notch cascade
@@ -113,6 +114,10 @@ depend on its own code paths.
      - forty blanked samples every 500 leave under 15 LSB of a 1,500 LSB tone, and the section stays
        engaged
      - Notch cascade
+   * - ``test_section_waits_for_the_section_before``
+     - with ``prev_en`` = 0 a section on a strong tone adapts but neither engages nor counts its dwell, a
+       blanked sample holds the dwell, and with ``prev_en`` = 1 it engages after ``min_dwell`` samples
+     - Notch cascade
    * - ``test_engage_event_index``, ``test_cascade_takes_two_tones``
      - an engage at sample *m* records output index *m* + 16 and applies from the next sample, and
        two sections take two tones
@@ -123,9 +128,14 @@ depend on its own code paths.
        zero stays within 1e-3 of the tone's ``e^(j 2 pi f / fs)`` (known failure at J/N 20 dB), and
        the notch output power is within 1 dB of the noise power
      - Notch cascade
-   * - ``test_noise_engages_no_section``, ``test_zero_stays_inside_bound_at_reset`` (known failure)
+   * - ``test_noise_engages_no_section``, ``test_zero_stays_inside_bound_at_reset`` (known failure in
+       the CW runs)
      - at the reset settings 100,000 samples of noise alone engage no section, and ``|z0|`` of every
        section stays at most 1 + 2^-7 on the noise and in the CW runs above
+     - Notch cascade
+   * - ``test_one_cw_engages_section_0_only_at_reset`` (known failure at J/N 50 dB)
+     - at the reset settings each CW of the runs above, over 50,000 samples, gives exactly one event,
+       the engage of section 0, which stays engaged, and sections 1 and 2 stay disengaged
      - Notch cascade
    * - ``test_gain_loop_holds_target_fraction``, ``test_gain_loop_off_holds_code``
      - on noise the loop settles inside its 7/8 to 9/8 band around the target fraction, and holds its
@@ -234,9 +244,10 @@ Stream tests
      - Notch cascade, Registers
    * - ``aj::test_notch_at_reset_settings``
      - at the reset settings a CW at J/N 50 dB on L1 and one at 35 dB on L2 over 4 LSB of noise engage
-       all three sections of their band at sample 4,096, and sections 1 and 2 adapt on the residual
-       noise, with their zeros outside the bound, until they release. L5 has noise alone. Outputs, the
-       statistics sets of 1,024-sample windows and every event record and ``STATE`` are bit-exact.
+       section 0 of their band at sample 4,096, and over 14,000 samples section 1 of L1 engages and
+       releases once (the J/N 50 dB known issue). No other section engages, and L5 has noise alone.
+       Outputs, the statistics sets of 1,024-sample windows and every event record and ``STATE`` are
+       bit-exact.
      - Notch cascade
 
 Random tests
@@ -289,13 +300,16 @@ Known issues
    * - test
      - issue
    * - model ``test_cw_zero_converges_at_reset`` at J/N 20 dB
-     - The gradient noise of ``mu_shift`` = 10 moves the zero of section 0 up to 5.4e-3 from the tone
+     - The gradient noise of ``mu_shift`` = 10 moves the zero of section 0 up to 5.1e-3 from the tone
        between samples 10,000 and 20,000, against 1e-3. The notch output is within 0.5 dB of the noise
        all the same.
-   * - model ``test_zero_stays_inside_bound_at_reset``
-     - On noise ``t`` is far below ``v``, so the normalized steps outrun the ``z >>> 10`` pull of the
-       bound and ``|z0|`` reaches 1.20 in 100,000 samples, past the pole's limit of 1 + 2^-6. In the CW
-       runs all three sections engage on the one tone at sample 4,096, and sections 1 and 2 then adapt
-       on the noise that section 0 leaves and reach 1.15 to 1.24. Until they release at ``min_dwell``
-       their output is unstable and the notch output rises to 49 dB above the noise for about 1,000
-       samples (J/N 50 dB at 0.5 MHz, 39 dB at J/N 35 dB at -18 MHz).
+   * - model ``test_zero_stays_inside_bound_at_reset`` in the CW runs
+     - Noise alone keeps every zero inside 1 + 2^-7. With a CW every section adapts on the tone
+       while section 0 is still disengaged, and each zero overshoots to ``|z0|`` = 1.04 to 1.06 while
+       it acquires it. Sections 1 and 2 then stay at 1.02 to 1.03 on the output of section 0. Both are
+       past the pole's limit of 1 + 2^-6, and only section 0 settles inside the bound.
+   * - model ``test_one_cw_engages_section_0_only_at_reset`` at J/N 50 dB
+     - Section 1 starts its dwell when section 0 engages, but its ``ain`` still holds the removed tone
+       after ``min_dwell`` = 4,096 samples at ``pow_shift`` = 10 (``ain / aout`` = 5.7 against an
+       engage ratio of 3). It engages 4,098 samples after section 0 and releases 4,097 samples later.
+       At J/N 35 dB the ratio is 1.9 and the check passes.

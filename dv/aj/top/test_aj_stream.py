@@ -514,11 +514,11 @@ async def test_events(dut):
 
 @cocotb.test()
 async def test_notch_at_reset_settings(dut):
-    """At the reset settings strong CWs engage all three sections, which release later; bit-exact."""
+    """At the reset settings a CW engages section 0 of its band, and at J/N 50 dB section 1 for a while; bit-exact."""
     bench = Bench(dut, seed=21)
     await bench.start()
     await bench.write(REG["STATS_WINDOW"], 10)
-    count = 12000
+    count = 14000
     sigma = 4.0
     signals = [sig.cw(count, 50, 0.5e6, sigma, phase=1.0) + sig.thermal_noise(count, sigma, 31),
                sig.cw(count, 35, -18e6, sigma, phase=2.0) + sig.thermal_noise(count, sigma, 33),
@@ -529,14 +529,13 @@ async def test_notch_at_reset_settings(dut):
     planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start))
     problems = []
 
-    # the stimulus must engage every section of L1 and L2 and release sections 1 and 2
-    for band in (0, 1):
+    # the stimulus must engage section 0 of L1 and L2, engage and release section 1 of L1, and nothing else
+    wanted = {(0, 0): {True}, (1, 0): {True}, (0, 1): {True, False}}
+    for band in range(3):
         for section in range(3):
             kinds = {e.engage for e in planned.events if (e.band, e.section) == (band, section)}
-            if kinds != ({True} if section == 0 else {True, False}):
+            if kinds != wanted.get((band, section), set()):
                 problems.append(f"band {band} section {section}: engage and release {sorted(kinds)} in the stimulus")
-    if any(e.band == 2 for e in planned.events):
-        problems.append("noise alone engages a section of L5 in the stimulus")
 
     latches = [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
     fixed = stats_commands(latches)
