@@ -424,8 +424,19 @@ module cph_aj_regs
   event_record_t                   read_event;
   logic                            read_event_engaged;
   logic          [ NumNotches-1:0] engaged_all;
+  logic          [ NumNotches-1:0] event_engaged_q;
 
+  // The engaged bit of EVENT is delayed by one cycle, because the event record lands here one
+  // cycle after the section's en. A read then never sees the new en with the old record.
   assign engaged_all = engaged_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_engaged_q <= '0;
+    end else begin
+      event_engaged_q <= engaged_all;
+    end
+  end
 
   always_comb begin
     read_cfg           = '0;
@@ -445,7 +456,7 @@ module cph_aj_regs
     for (int s = 0; s < NumNotches; s++) begin
       if (32'(read_target.index) == s) begin
         read_event         = event_q[s];
-        read_event_engaged = engaged_all[s];
+        read_event_engaged = event_engaged_q[s];
       end
     end
   end
