@@ -313,7 +313,3 @@ Known issues
        after ``min_dwell`` = 4,096 samples at ``pow_shift`` = 10 (``ain / aout`` = 5.7 against an
        engage ratio of 3). It engages 4,098 samples after section 0 and releases 4,097 samples later.
        At J/N 35 dB the ratio is 1.9 and the check passes.
-   * - ``aj::test_random_303``
-     - One read of ``EVENT`` of L5 section 1 returns 0x5001, with the section engaged
-       but the count (0x50) and the last-event bit still those of the previous release. The model
-       allows 0x5000 before the engage and 0x5103 after it. Every output and other record agrees.

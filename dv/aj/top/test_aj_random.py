@@ -135,8 +135,7 @@ async def test_random_202(dut):
     await random_run(dut, 202)
 
 
-# known failure: one EVENT read shows the section engaged before its event count moves
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_random_303(dut):
     """Random configurations, commits and interference on seed 303, bit-exact with the model."""
     await random_run(dut, 303)
