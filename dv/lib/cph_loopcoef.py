@@ -17,6 +17,13 @@ CARRIER = {SIG_CA: 1575.42e6, SIG_L2C: 1227.60e6, SIG_L5: 1176.45e6}
 
 COH_CODES = {1: 0, 2: 1, 4: 2, 5: 3, 10: 4, 20: 5}
 
+# pre-long factors in the spare bits [31:21] of coefficients 0 to 6, unsigned in 2^-8
+FACTOR_LSB = 21
+FACTOR_BITS = 11
+FACTOR_FRAC = 8
+# power n of 1/L^n of the products of c0 to c5 and of the DLL integrator (held in coefficient 6)
+FACTOR_POWERS = (2, 1, 0, 1, 0, 0, 1)
+
 # fractional bits, as in cph_loop_pkg
 PHASE_FRAC = 14
 DLL_FRAC = 15
@@ -223,10 +230,75 @@ def ctrl_word(enable=True, sig=SIG_CA, keep_fll=False, sync=False, coh_ms=1, sum
 
 def loops(pll_bn, fll_bn, dll_bn, coh_ms=1, sig=SIG_CA, spacing=1.0, dll_shift=None, **ctrl):
     """(ctrl, [coef0..coef7]) for cph.loops(ch, pll_bn, fll_bn, dll_bn, coh_ms). dll_shift is
-    the DLL integrator shift, None for the default and 0 for a first-order DLL."""
+    the DLL integrator shift, None for the default and 0 for a first-order DLL. Above 1 ms the
+    coefficients carry the pre-long factors that keep the programmed bandwidths at 1 ms."""
     gains = design(pll_bn, fll_bn, dll_bn, coh_ms, spacing, dll_shift)
     word = ctrl_word(sig=sig, coh_ms=coh_ms, dll_shift=gains["dll_shift"], **ctrl)
-    return word, coefficients(gains, sig)
+    coefs = coefficients(gains, sig)
+    if coh_ms > 1:
+        fields = prelong_fields(word, tuple(coefs), pll_bn, fll_bn, dll_bn, spacing)
+        for k, field in enumerate(fields):
+            coefs[k] |= field << FACTOR_LSB
+    return word, coefs
+
+
+def inverse_shift(coh_ms):
+    """Power of two of 1 / L that the loops take by a shift, the rest (0.8) being a factor."""
+    return {1: 0, 2: 1, 4: 2, 5: 2, 10: 3, 20: 4}[coh_ms]
+
+
+def coh_length(ctrl):
+    return next(ms for ms, code in COH_CODES.items() if code == (ctrl >> 5) & 7)
+
+
+def scaled_gains(ctrl, coefs, ratios, spacing=1.0):
+    """Gains of the 1 ms loop before the long length when the prototype frequencies of the PLL,
+    FLL and DLL are multiplied by the given ratios, before the factors are quantized."""
+    length = coh_length(ctrl)
+    pll, fll, dll = ratios
+    gains = word_gains(ctrl, coefs, 1, spacing)
+    c0, c1, c2 = gains["pll"]
+    f3, f4 = gains["fll"]
+    gains["pll"] = (c0 * pll ** 3 / length ** 2, c1 * pll ** 2 / length, c2 * pll)
+    gains["fll"] = (f3 * fll ** 2 / length, f4 * fll)
+    gains["dll"] *= dll
+    gains["dll_integral"] *= dll / length
+    return gains
+
+
+@functools.lru_cache(maxsize=64)
+def prelong_fields(ctrl, coefs, pll_bn, fll_bn, dll_bn, spacing=1.0):
+    """The seven pre-long factor fields. Each loop's prototype frequency at 1 ms is solved so that
+    the z-domain loop of the scaled words realizes the programmed bandwidth, since the correction
+    for the delay of the long interval is larger than the one the 1 ms loop needs."""
+    length = coh_length(ctrl)
+    base = word_gains(ctrl, list(coefs), 1, spacing)
+
+    def pll_bw(ratio):
+        gains = scaled_gains(ctrl, list(coefs), (ratio, 1.0, 1.0), spacing)
+        return noise_bandwidth(lambda: pll_filter(*gains["pll"]), 1e-3, 4000)
+
+    def fll_bw(ratio):
+        gains = scaled_gains(ctrl, list(coefs), (1.0, ratio, 1.0), spacing)
+        return fll_bandwidth(*gains["fll"], 1e-3, 4000)
+
+    def dll_bw(ratio):
+        gains = scaled_gains(ctrl, list(coefs), (1.0, 1.0, ratio), spacing)
+        return noise_bandwidth(lambda: dll_filter(gains["dll"], gains["dll_integral"]), 1e-3,
+                               dll_length(gains["dll"], base["dll_shift"]))
+
+    pll = solve(pll_bn, pll_bw, 0.25, 4.0)
+    fll = solve(fll_bn, fll_bw, 0.25, 4.0) if base["fll"][0] else 1.0
+    dll = solve(dll_bn, dll_bw, 0.25, 4.0)
+    ratio_powers = (pll ** 3, pll ** 2, pll, fll ** 2, fll, dll, dll)
+    shift = inverse_shift(length)
+    fields = []
+    for ratio, power in zip(ratio_powers, FACTOR_POWERS):
+        field = round(ratio * 2.0 ** (power * shift) / length ** power * 2 ** FACTOR_FRAC)
+        if not 0 < field < 1 << FACTOR_BITS:
+            raise ValueError(f"pre-long factor {field / 2 ** FACTOR_FRAC} out of range")
+        fields.append(field)
+    return tuple(fields)
 
 
 def pack_cfg(ctrl, coefs):
@@ -257,15 +329,24 @@ def word_gains(ctrl, coefs, coh_ms=1, spacing=1.0):
 
 def presync_gains(ctrl, coefs, spacing=1.0):
     """Per-update gains of the 1 ms loop that runs until the long coherent length is posted.
-    The products are scaled by 1 / L^2 (c0 e), 1 / L (c1 e, c3 f and the DLL integrator)
-    and 1 (the rest)."""
-    length = next(ms for ms, code in COH_CODES.items() if code == (ctrl >> 5) & 7)
+    Each product takes its pre-long factor, or 1 / L^n where the factor field is zero: 1 / L^2
+    (c0 e), 1 / L (c1 e, c3 f and the DLL integrator) and 1 (the rest)."""
+    length = coh_length(ctrl)
+    shift = inverse_shift(length)
+    factors = []
+    for k, power in enumerate(FACTOR_POWERS):
+        field = (coefs[k] >> FACTOR_LSB) & ((1 << FACTOR_BITS) - 1)
+        if field:
+            factors.append(field / 2 ** FACTOR_FRAC / 2.0 ** (power * shift))
+        else:
+            factors.append(1.0 / length ** power)
     gains = word_gains(ctrl, coefs, 1, spacing)
     c0, c1, c2 = gains["pll"]
     f3, f4 = gains["fll"]
-    gains["pll"] = (c0 / length ** 2, c1 / length, c2)
-    gains["fll"] = (f3 / length, f4)
-    gains["dll_integral"] /= length
+    gains["pll"] = (c0 * factors[0], c1 * factors[1], c2 * factors[2])
+    gains["fll"] = (f3 * factors[3], f4 * factors[4])
+    gains["dll"] *= factors[5]
+    gains["dll_integral"] *= factors[6]
     return gains
 
 

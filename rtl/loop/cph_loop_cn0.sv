@@ -20,43 +20,93 @@ module cph_loop_cn0
     input  logic signed [31:0] mul_product_i,
     input  loop_state_t        state_i,
     output loop_state_t        state_o,
+    output logic               block_take_o,
     output logic               db_skip_o,
     output logic signed [15:0] log_ratio_o
 );
 
   localparam logic [15:0] Cn0Max = 16'hFFFF;
 
-  // log2 in 8.8, piecewise-linear mantissa with a 16-entry correction
-  function automatic logic [13:0] log2_fixed(logic [31:0] value);
+  // log2 in 5.10, piecewise-linear mantissa with a 64-entry correction (error below 0.004 octave)
+  localparam int unsigned LogFrac = 10;
+  localparam logic [63:0][6:0] Log2Corr = {
+    7'd3,
+    7'd7,
+    7'd11,
+    7'd15,
+    7'd20,
+    7'd24,
+    7'd27,
+    7'd31,
+    7'd35,
+    7'd39,
+    7'd42,
+    7'd45,
+    7'd49,
+    7'd52,
+    7'd55,
+    7'd58,
+    7'd61,
+    7'd63,
+    7'd66,
+    7'd68,
+    7'd71,
+    7'd73,
+    7'd75,
+    7'd77,
+    7'd79,
+    7'd80,
+    7'd82,
+    7'd83,
+    7'd84,
+    7'd85,
+    7'd86,
+    7'd87,
+    7'd88,
+    7'd88,
+    7'd88,
+    7'd89,
+    7'd88,
+    7'd88,
+    7'd88,
+    7'd87,
+    7'd86,
+    7'd85,
+    7'd84,
+    7'd83,
+    7'd81,
+    7'd80,
+    7'd77,
+    7'd75,
+    7'd73,
+    7'd70,
+    7'd67,
+    7'd64,
+    7'd61,
+    7'd57,
+    7'd53,
+    7'd49,
+    7'd44,
+    7'd39,
+    7'd34,
+    7'd29,
+    7'd23,
+    7'd17,
+    7'd11,
+    7'd4
+  };
+
+  function automatic logic [LogFrac+4:0] log2_fixed(logic [31:0] value);
     logic [4:0] msb;
-    logic [7:0] frac;
-    logic [4:0] corr;
+    logic [LogFrac-1:0] frac;
     msb = '0;
     for (int b = 0; b < 32; b++) begin
       if (value[b]) begin
         msb = 5'(b);
       end
     end
-    frac = 8'({value, 8'd0} >> msb);
-    unique case (frac[7:4])
-      4'd0: corr = 5'd3;
-      4'd1: corr = 5'd9;
-      4'd2: corr = 5'd14;
-      4'd3: corr = 5'd17;
-      4'd4: corr = 5'd20;
-      4'd5: corr = 5'd21;
-      4'd6: corr = 5'd22;
-      4'd7: corr = 5'd22;
-      4'd8: corr = 5'd21;
-      4'd9: corr = 5'd20;
-      4'd10: corr = 5'd18;
-      4'd11: corr = 5'd16;
-      4'd12: corr = 5'd13;
-      4'd13: corr = 5'd10;
-      4'd14: corr = 5'd6;
-      default: corr = 5'd2;
-    endcase
-    return {1'b0, msb, 8'd0} + 14'(frac) + 14'(corr);
+    frac = LogFrac'({value, LogFrac'(0)} >> msb);
+    return {msb, LogFrac'(0)} + (LogFrac + 5)'(frac) + (LogFrac + 5)'(Log2Corr[frac[LogFrac-1-:6]]);
   endfunction
 
   // 30 dB less 10log10 of the interval in epochs, in 8.8
@@ -72,23 +122,35 @@ module cph_loop_cn0
   endfunction
 
   logic [31:0] signal_power_q;
+  logic [PowerWidth-1:0] mean_power_q;
+  logic [SumPowerWidth-1:0] power_half;
+
+  assign power_half = (block_shift_i == '0) ? '0 : SumPowerWidth'(1) << (block_shift_i - 3'd1);
   logic signed [32:0] noise_power_q;
-  logic [13:0] log_signal_q;
-  logic [13:0] log_noise_q;
+  logic [LogFrac+4:0] log_signal_q;
+  logic [LogFrac+4:0] log_noise_q;
+  logic signed [LogFrac+5:0] log_diff;
   logic signed [31:0] db_q;
 
   // block estimate
   always_ff @(posedge clk_i) begin
+    // The block mean of |I| keeps eight fractional bits and is squared as the integer part
+    // squared plus twice the cross term, because at high C/N0 the noise is a small difference
+    // of two large powers.
     if (mul_valid_i && mul_tag_i == TagSignal) begin
       signal_power_q <= mul_product_i;
+    end
+    if (mul_valid_i && mul_tag_i == TagSignalFrac) begin
+      signal_power_q <= signal_power_q + mul_product_i;
     end
     if (mul_valid_i && mul_tag_i == TagDb) begin
       db_q <= mul_product_i;
     end
 
     unique case (step_i)
+      CoreBlockMul: mean_power_q <= PowerWidth'((state_i.sum_power + power_half) >> block_shift_i);
       CoreBlockNoise: begin
-        noise_power_q <= $signed({1'b0, state_i.sum_power}) - $signed({1'b0, signal_power_q});
+        noise_power_q <= $signed({2'b00, mean_power_q}) - $signed({1'b0, signal_power_q});
       end
       CoreBlockLog: begin
         log_signal_q <= log2_fixed(signal_power_q);
@@ -98,11 +160,33 @@ module cph_loop_cn0
     endcase
   end
 
+  // A dump enters the block only if it spans the length in effect. The first dump at the long
+  // length spans less when the change lands between two L-epoch boundaries.
+  logic [7:0] block_interval;
+
+  always_comb begin
+    unique case (coh_target_i)
+      Coh2: block_interval = 8'd2;
+      Coh4: block_interval = 8'd4;
+      Coh5: block_interval = 8'd5;
+      Coh10: block_interval = 8'd10;
+      Coh20: block_interval = 8'd20;
+      default: block_interval = 8'd1;
+    endcase
+    if (!state_i.long_sums) begin
+      block_interval = 8'd1;
+    end
+  end
+
+  assign block_take_o = (interval_i == block_interval);
+
   logic signed [31:0] cn0_db;
 
   assign cn0_db      = db_q + $signed({16'd0, db_offset(interval_i)});
   assign db_skip_o   = (signal_power_q == '0) || (noise_power_q <= 0);
-  assign log_ratio_o = 16'($signed({2'b00, log_signal_q}) - $signed({2'b00, log_noise_q}));
+  // ratio rounded once to the 8.8 of the dB multiply
+  assign log_diff    = $signed({1'b0, log_signal_q}) - $signed({1'b0, log_noise_q});
+  assign log_ratio_o = 16'((log_diff + (LogFrac + 6)'(2)) >>> (LogFrac - 8));
 
   // the other fields of the state pass through unchanged
   always_comb begin
@@ -110,7 +194,7 @@ module cph_loop_cn0
 
     // noise of the long sums and a new block from the first dump at the long length
     if (restart_i) begin
-      state_o.noise = times_length_sat(state_i.noise, coh_target_i, 32);
+      state_o.noise = PowerWidth'(times_length_sat(32'(state_i.noise), coh_target_i, PowerWidth));
       state_o.sum_amp = '0;
       state_o.sum_power = '0;
       state_o.block_count = '0;
@@ -140,9 +224,11 @@ module cph_loop_cn0
       end
 
       CoreBlock: begin
-        state_o.sum_amp = state_i.sum_amp + 32'(prompt_abs_i);
-        state_o.sum_power = state_i.sum_power + (prompt_power_i >> block_shift_i);
-        state_o.block_count = state_i.block_count + 8'd1;
+        if (block_take_o) begin
+          state_o.sum_amp = state_i.sum_amp + SumAmpWidth'(prompt_abs_i);
+          state_o.sum_power = state_i.sum_power + SumPowerWidth'(prompt_power_i);
+          state_o.block_count = state_i.block_count + MaxBlockShift'(1);
+        end
       end
       CoreBlockLog: begin
         if (signal_power_q == '0) begin
@@ -150,7 +236,7 @@ module cph_loop_cn0
         end else if (noise_power_q <= 0) begin
           state_o.cn0 = Cn0Max;
         end
-        state_o.noise = (noise_power_q <= 0) ? '0 : 32'(noise_power_q);
+        state_o.noise = (noise_power_q <= 0) ? '0 : PowerWidth'(noise_power_q);
         state_o.sum_amp = '0;
         state_o.sum_power = '0;
         state_o.block_count = '0;

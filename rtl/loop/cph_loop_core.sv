@@ -64,7 +64,7 @@ module cph_loop_core
   assign lock_threshold = cfg_i.ctrl[CtrlLockLsb+:8];
 
   for (genvar k = 0; k < LoopCoefs - 1; k++) begin : g_coef
-    assign coef[k] = coef_t'(cfg_i.coef[k][20:0]);
+    assign coef[k] = coef_t'(cfg_i.coef[k]);
   end
 
   // working registers
@@ -257,6 +257,13 @@ module cph_loop_core
           mul_a <= 16'(st_q.sum_amp >> block_shift);
           mul_b <= 16'(st_q.sum_amp >> block_shift);
         end
+        CoreBlockFrac: begin
+          mul_valid <= 1'b1;
+          mul_tag <= TagSignalFrac;
+          mul_a <= 16'(st_q.sum_amp >> block_shift);
+          mul_b <= 16'(8'({st_q.sum_amp, 8'd0} >> block_shift));
+          mul_shift <= 6'd7;
+        end
         CoreBlockDiff: begin
           mul_valid <= 1'b1;
           mul_tag <= TagDb;
@@ -341,6 +348,8 @@ module cph_loop_core
       .sec_phase_o(sec_phase)
   );
 
+  logic block_take;
+
   cph_loop_cn0 u_cn0 (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -358,6 +367,7 @@ module cph_loop_core
       .mul_product_i(mul_product),
       .state_i(sync_state),
       .state_o(cn0_state),
+      .block_take_o(block_take),
       .db_skip_o(db_skip),
       .log_ratio_o(log_ratio)
   );
@@ -398,7 +408,7 @@ module cph_loop_core
     end
   end
 
-  assign block_end = (st_q.block_count + 8'd1) == (8'd1 << block_shift);
+  assign block_end = block_take && (st_q.block_count + 8'd1) == (8'd1 << block_shift);
 
   cph_loop_seq u_seq (
       .clk_i(clk_i),

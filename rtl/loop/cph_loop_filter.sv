@@ -43,15 +43,24 @@ module cph_loop_filter
   localparam logic signed [15:0] FourFifths = 16'sd26214;
   localparam logic signed [15:0] SixteenTwentyFifths = 16'sd20972;
   localparam logic [5:0] ScaleShift = 6'd15;
+  localparam logic signed [31:0] AidHalf = 32'sd1 <<< (AidShift - 1);
 
   localparam int unsigned TermDllInt = 6;
+  localparam int unsigned CodeSumWidth = 40;
+  localparam int unsigned ScaledTerms = 7;
+  localparam logic [FactorWidth-1:0] FactorOne = FactorWidth'(1 << FactorFrac);
 
-  logic signed [31:0] term_q[7];
-  logic signed [15:0] scaled_mant_q[4];
+  // power n of 1/L^n taken by each term before the long length
+  localparam logic [ScaledTerms-1:0][1:0] TermPower = {2'd1, 2'd0, 2'd0, 2'd1, 2'd0, 2'd1, 2'd2};
+
+  logic signed [31:0] term_q[ScaledTerms];
+  logic signed [15:0] scaled_mant_q[ScaledTerms];
   logic signed [31:0] aid_q;
   logic signed [31:0] code_diff_q;
   logic signed [31:0] carr_sum_q;
-  logic signed [31:0] code_sum_q;
+  logic signed [CodeSumWidth-1:0] code_sum_q;
+  logic signed [31:0] int_arg_q;
+  logic signed [AidShift:0] int_frac_q;
   logic [31:0] carr_fcw_q;
   logic [31:0] code_fcw_q;
 
@@ -71,125 +80,161 @@ module cph_loop_filter
 
   assign five_factor = coh_target_i inside {Coh5, Coh10, Coh20};
 
-  // one-epoch dumps run the analog loop of the configured length until its post
+  // one-epoch dumps run the loop of the configured length until its post
   logic pre_long;
-  logic pre_five;
-  logic [5:0] single_shift;
-  logic [5:0] double_shift;
 
   assign pre_long = !state_i.long_posted;
-  assign pre_five = pre_long && five_factor;
-  assign single_shift = pre_long ? 6'(inverse_shift) : 6'd0;
-  assign double_shift = pre_long ? 6'(inverse_shift) << 1 : 6'd0;
+
+  // One-epoch dumps between the post of the long length and the first long dump carry errors
+  // sqrt(L) times noisier than the long gains expect, and a post formed from them holds for L
+  // epochs, so they leave the filters alone and the loop hands over its own state.
+  logic bridge;
+
+  assign bridge = state_i.long_posted && !state_i.long_sums && coh_target_i != Coh1;
+
+  // per term: its mantissa, its power of 1/L and its pre-long factor, the integrator taking c5
+  // with the factor held in the spare bits of c6
+  logic signed [15:0] term_mant[ScaledTerms];
+  logic [4:0] term_shift[ScaledTerms];
+  logic [FactorWidth-1:0] term_factor[ScaledTerms];
+  logic [2:0] term_sel;
+
+  assign term_sel = (issue_i < 3'(ScaledTerms)) ? issue_i : 3'(TermDllInt);
+
+  always_comb begin
+    for (int k = 0; k < ScaledTerms - 1; k++) begin
+      term_mant[k]   = coef_i[k].mant;
+      term_shift[k]  = coef_i[k].shift;
+      term_factor[k] = coef_i[k].factor;
+    end
+    term_mant[TermDllInt]   = coef_i[CoefDll].mant;
+    term_shift[TermDllInt]  = coef_i[CoefDll].shift;
+    term_factor[TermDllInt] = coef_i[CoefAid].factor;
+  end
+
+  // A zero factor keeps the bare 1/L^n. A factor above one is applied with the mantissa shifted
+  // down by its headroom, so the scaled mantissa still fits 16 bits.
+  logic term_custom[ScaledTerms];
+  logic term_scaled[ScaledTerms];
+  logic [1:0] term_headroom[ScaledTerms];
+  logic signed [6:0] term_net_shift[ScaledTerms];
+  logic [5:0] term_product_shift[ScaledTerms];
+  logic term_underflow[ScaledTerms];
+
+  always_comb begin
+    for (int k = 0; k < ScaledTerms; k++) begin
+      term_custom[k] = (term_factor[k] != '0);
+      term_scaled[k] = pre_long && (term_custom[k] || (TermPower[k] != '0 && five_factor));
+      if (!pre_long || !term_custom[k] || term_factor[k] <= FactorOne) begin
+        term_headroom[k] = 2'd0;
+      end else if (term_factor[k] <= FactorOne << 1) begin
+        term_headroom[k] = 2'd1;
+      end else if (term_factor[k] <= FactorOne << 2) begin
+        term_headroom[k] = 2'd2;
+      end else begin
+        term_headroom[k] = 2'd3;
+      end
+
+      term_net_shift[k] = 7'(term_shift[k]) - 7'(term_headroom[k]);
+      if (pre_long && TermPower[k] == 2'd2) begin
+        term_net_shift[k] = term_net_shift[k] + 7'({inverse_shift, 1'b0});
+      end else if (pre_long && TermPower[k] == 2'd1) begin
+        term_net_shift[k] = term_net_shift[k] + 7'(inverse_shift);
+      end
+      // the dll term joins the code sum in 2^-14 FCW and the integrator carries its guard bits
+      if (k == CoefDll) begin
+        term_net_shift[k] = term_net_shift[k] - 7'(AidShift);
+      end else if (k == TermDllInt) begin
+        term_net_shift[k] = term_net_shift[k] - 7'(IntGuard);
+      end
+
+      // the normalized mantissas of the mapping leave every shift above its deductions
+      term_underflow[k] = term_net_shift[k] < 0;
+      term_product_shift[k] = term_underflow[k] ? 6'd0 : 6'(term_net_shift[k]);
+    end
+  end
+
+  // The integrator keeps its remainder as an offset from minus half a step, so the new
+  // remainder is the low part of the argument and needs no bias.
+  logic [5:0] int_step;
+  logic [IntRemWidth-1:0] int_mask;
+
+  assign int_step = 6'(int_shift_i) + 6'(IntGuard);
+  assign int_mask = IntRemWidth'((64'd1 << int_step) - 64'd1);
+
+  // The remainder also joins the code sum, rounded to 2^-14 FCW. Left out, it would be a rate
+  // error of up to half an LSB of off that no DLL error corrects while E and L round equal.
+  logic [AidShift:0] int_top;
+  logic [AidShift:0] int_round;
+
+  assign int_top   = (AidShift + 1)'({state_i.int_rem, (AidShift + 1)'(0)} >> int_step);
+  assign int_round = (int_top >> 1) + (AidShift + 1)'(int_top[0]);
 
   // error feedback, where a remainder in [-step/2, step/2) plus half a step is the remainder with
   // its top bit inverted, and the new remainder is the low part of the biased sum inverted back
   logic [7:0] carr_bias;
-  logic [5:0] aid_bias;
-  logic [7:0] code_bias;
+  logic [CodeFrac-1:0] code_bias;
   logic signed [31:0] carr_arg;
-  logic signed [31:0] aid_arg;
-  logic signed [31:0] code_arg;
+  logic signed [CodeSumWidth-1:0] code_arg;
 
   assign carr_bias = {~state_i.carr_rem[7], state_i.carr_rem[6:0]};
-  assign aid_bias  = {~state_i.aid_rem[5], state_i.aid_rem[4:0]};
-  assign code_bias = {~state_i.code_rem[7], state_i.code_rem[6:0]};
+  assign code_bias = {~state_i.code_rem[CodeFrac-1], state_i.code_rem[CodeFrac-2:0]};
   assign carr_arg  = carr_sum_q + $signed({24'd0, carr_bias});
-  assign aid_arg   = $signed(carr_fcw_q) + $signed({26'd0, aid_bias});
-  assign code_arg  = code_sum_q + $signed({24'd0, code_bias});
+  assign code_arg  = code_sum_q + $signed({(CodeSumWidth - CodeFrac)'(0), code_bias});
 
-  // seed aid in finer units, at most the shift of c6 below 2^-8
-  logic [2:0] aid_guard;
-  logic signed [31:0] aid_half;
+  // c6 times carr_fcw / 64 in two parts, exact to 2^-14 FCW
+  logic [31:0] aid_fcw;
+  logic [ 5:0] aid_high_shift;
 
-  assign aid_guard = (coef_i[CoefAid].shift < 5'(AidShift)) ? 3'(coef_i[CoefAid].shift) :
-      3'(AidShift);
-  assign aid_half = (aid_guard == '0) ? 32'sd0 : (32'sd1 <<< (aid_guard - 3'd1));
+  assign aid_fcw = (step_i inside {CoreSeedAid, CoreSeedAidLow}) ? carr_fcw_next_i : carr_fcw_q;
+  assign aid_high_shift = 6'(coef_i[CoefAid].shift) - 6'(AidShift);
 
   // multiplier requests
   always_comb begin
     mul_req_o = '0;
     unique case (step_i)
-      // c6 times carr_fcw / 64 in two parts, so the seed aid keeps the bits that later
-      // updates feed back through the aid remainder
-      CoreSeedAid: begin
+      CoreSeedAid, CoreAidMul: begin
         mul_req_o.valid = 1'b1;
         mul_req_o.tag = TagAid;
         mul_req_o.a = coef_i[CoefAid].mant;
-        mul_req_o.b = sat16($signed(carr_fcw_next_i) >>> AidShift);
-        mul_req_o.shift = 6'(coef_i[CoefAid].shift) - 6'(aid_guard);
+        mul_req_o.b = sat16($signed(aid_fcw) >>> AidShift);
+        mul_req_o.shift = aid_high_shift;
       end
-      CoreSeedAidLow: begin
+      CoreSeedAidLow, CoreAidLow: begin
         mul_req_o.valid = 1'b1;
         mul_req_o.tag = TagAidLow;
         mul_req_o.a = coef_i[CoefAid].mant;
-        mul_req_o.b = {10'd0, carr_fcw_next_i[AidShift-1:0]};
-        mul_req_o.shift = 6'(coef_i[CoefAid].shift) + 6'(AidShift) - 6'(aid_guard);
+        mul_req_o.b = {10'd0, aid_fcw[AidShift-1:0]};
+        mul_req_o.shift = 6'(coef_i[CoefAid].shift);
       end
 
-      // mantissas times 0.64 or 0.8, while the divider runs
+      // pre-long mantissas while the divider runs
       CoreWaitPhase: begin
-        mul_req_o.valid = (issue_i < 3'd4);
+        mul_req_o.valid = (issue_i < 3'(ScaledTerms));
         mul_req_o.tag = mul_tag_e'(5'(TagScalePllAcc) + 5'(issue_i));
-        mul_req_o.b = (issue_i == 3'd0) ? SixteenTwentyFifths : FourFifths;
-        mul_req_o.shift = ScaleShift;
-        unique case (issue_i)
-          3'd0: mul_req_o.a = coef_i[CoefPllAcc].mant;
-          3'd1: mul_req_o.a = coef_i[CoefPllFreq].mant;
-          3'd2: mul_req_o.a = coef_i[CoefFllAcc].mant;
-          default: mul_req_o.a = coef_i[CoefDll].mant;
-        endcase
+        mul_req_o.a = term_mant[term_sel];
+        if (term_custom[term_sel]) begin
+          mul_req_o.b = 16'(term_factor[term_sel]);
+          mul_req_o.shift = 6'(FactorFrac) + 6'(term_headroom[term_sel]);
+        end else begin
+          mul_req_o.b = (TermPower[term_sel] == 2'd2) ? SixteenTwentyFifths : FourFifths;
+          mul_req_o.shift = ScaleShift;
+        end
       end
 
       CoreFilterMul: begin
         mul_req_o.valid = 1'b1;
-        mul_req_o.tag   = mul_tag_e'(5'(TagPllAcc) + 5'(issue_i));
+        mul_req_o.tag = mul_tag_e'(5'(TagPllAcc) + 5'(issue_i));
+        mul_req_o.a = term_scaled[term_sel] ? scaled_mant_q[term_sel] : term_mant[term_sel];
+        mul_req_o.shift = term_product_shift[term_sel];
         unique case (issue_i)
-          3'd0: begin
-            mul_req_o.a = pre_five ? scaled_mant_q[0] : coef_i[CoefPllAcc].mant;
-            mul_req_o.b = phase_err_i;
-            mul_req_o.shift = 6'(coef_i[CoefPllAcc].shift) + double_shift;
-          end
-          3'd1: begin
-            mul_req_o.a = pre_five ? scaled_mant_q[1] : coef_i[CoefPllFreq].mant;
-            mul_req_o.b = phase_err_i;
-            mul_req_o.shift = 6'(coef_i[CoefPllFreq].shift) + single_shift;
-          end
-          3'd2: begin
-            mul_req_o.a = coef_i[CoefPllProp].mant;
-            mul_req_o.b = phase_err_i;
-            mul_req_o.shift = 6'(coef_i[CoefPllProp].shift);
-          end
-          3'd3: begin
-            mul_req_o.a = pre_five ? scaled_mant_q[2] : coef_i[CoefFllAcc].mant;
-            mul_req_o.b = state_i.fll_on ? freq_err_i : '0;
-            mul_req_o.shift = 6'(coef_i[CoefFllAcc].shift) + single_shift;
-          end
-          3'd4: begin
-            mul_req_o.a = coef_i[CoefFllFreq].mant;
-            mul_req_o.b = state_i.fll_on ? freq_err_i : '0;
-            mul_req_o.shift = 6'(coef_i[CoefFllFreq].shift);
-          end
-          3'd5: begin
-            mul_req_o.a = coef_i[CoefDll].mant;
-            mul_req_o.b = dll_err_i;
-            mul_req_o.shift = 6'(coef_i[CoefDll].shift);
-          end
-          default: begin
-            mul_req_o.a = pre_five ? scaled_mant_q[3] : coef_i[CoefDll].mant;
-            mul_req_o.b = (int_shift_i == '0) ? '0 : dll_err_i;
-            mul_req_o.shift = 6'(coef_i[CoefDll].shift) + 6'(int_shift_i) + single_shift;
-          end
+          3'd0, 3'd1, 3'd2: mul_req_o.b = bridge ? '0 : phase_err_i;
+          3'd3, 3'd4: mul_req_o.b = (state_i.fll_on && !bridge) ? freq_err_i : '0;
+          3'd5: mul_req_o.b = bridge ? '0 : dll_err_i;
+          default: mul_req_o.b = (int_shift_i == '0 || bridge) ? '0 : dll_err_i;
         endcase
       end
 
-      CoreAidMul: begin
-        mul_req_o.valid = 1'b1;
-        mul_req_o.tag = TagAid;
-        mul_req_o.a = coef_i[CoefAid].mant;
-        mul_req_o.b = sat16(aid_arg >>> AidShift);
-        mul_req_o.shift = 6'(coef_i[CoefAid].shift);
-      end
       default: ;
     endcase
   end
@@ -203,8 +248,9 @@ module cph_loop_filter
         TagPllAcc, TagPllFreq, TagPllProp, TagFllAcc, TagFllFreq, TagDll, TagDllInt: begin
           term_q[3'(5'(mul_tag_i)-5'(TagPllAcc))] <= mul_product_i;
         end
-        TagScalePllAcc, TagScalePllFreq, TagScaleFllAcc, TagScaleDllInt: begin
-          scaled_mant_q[2'(5'(mul_tag_i)-5'(TagScalePllAcc))] <= 16'(mul_product_i);
+        TagScalePllAcc, TagScalePllFreq, TagScalePllProp, TagScaleFllAcc, TagScaleFllFreq,
+            TagScaleDll, TagScaleDllInt: begin
+          scaled_mant_q[3'(5'(mul_tag_i)-5'(TagScalePllAcc))] <= 16'(mul_product_i);
         end
         default: ;
       endcase
@@ -214,11 +260,24 @@ module cph_loop_filter
       // seed from the FCWs in effect at the epoch
       CoreSeedDiff: begin
         code_diff_q <= ($signed(code_fcw_next_i) - $signed(code_base_i)) <<< FreqFrac;
-        code_sum_q  <= (aid_q + aid_half) >>> aid_guard;
+        code_sum_q  <= CodeSumWidth'((CodeSumWidth'(aid_q) + CodeSumWidth'(AidHalf)) >>> AidShift);
       end
       CoreSeedSet: begin
         carr_fcw_q <= carr_fcw_next_i;
         code_fcw_q <= code_fcw_next_i;
+      end
+
+      // dll integrator argument with its remainder
+      CoreAccPll: begin
+        int_arg_q <= term_q[TermDllInt] + $signed({(32 - IntRemWidth)'(0), state_i.int_rem});
+      end
+
+      CoreFreqAcc: begin
+        if (int_shift_i == '0) begin
+          int_frac_q <= '0;
+        end else begin
+          int_frac_q <= $signed(int_round) - $signed((AidShift + 1)'(1 << (AidShift - 1)));
+        end
       end
 
       // carrier FCW
@@ -226,9 +285,12 @@ module cph_loop_filter
       CoreCarrRound: carr_fcw_q <= 32'(carr_arg >>> FreqFrac);
 
       // carrier-aided code rate
-      CoreCodeDll: code_sum_q <= state_i.code_off + aid_q;
-      CoreCodeTerm: code_sum_q <= code_sum_q + term_q[CoefDll];
-      CoreCodeRound: code_sum_q <= code_arg >>> FreqFrac;
+      CoreCodeDll: begin
+        code_sum_q <= (CodeSumWidth'(state_i.code_off) <<< AidShift) + CodeSumWidth'(aid_q) +
+            CodeSumWidth'(int_frac_q);
+      end
+      CoreCodeTerm: code_sum_q <= code_sum_q + CodeSumWidth'(term_q[CoefDll]);
+      CoreCodeRound: code_sum_q <= code_arg >>> CodeFrac;
       CoreCodeBase: code_fcw_q <= code_base_i + 32'(code_sum_q);
       default: ;
     endcase
@@ -242,10 +304,10 @@ module cph_loop_filter
       CoreSeedSet: begin
         state_o.acc = '0;
         state_o.freq = $signed(carr_fcw_next_i) <<< FreqFrac;
-        state_o.code_off = code_diff_q - code_sum_q;
+        state_o.code_off = code_diff_q - 32'(code_sum_q);
         state_o.carr_rem = '0;
-        state_o.aid_rem = '0;
         state_o.code_rem = '0;
+        state_o.int_rem = IntRemWidth'(1) << (6'(int_shift_i) + 6'(IntGuard) - 6'd1);
       end
 
       // frequency step per update of L epochs, before the products that go with it
@@ -256,19 +318,21 @@ module cph_loop_filter
       end
 
       // carrier filter and dll integrator
-      CoreAccPll: begin
-        state_o.acc = state_i.acc + term_q[CoefPllAcc];
-        state_o.code_off = state_i.code_off + term_q[TermDllInt];
+      CoreAccPll:  state_o.acc = state_i.acc + term_q[CoefPllAcc];
+      CoreAccFll: begin
+        state_o.acc = state_i.acc + term_q[CoefFllAcc];
+        if (int_shift_i != '0) begin
+          state_o.code_off = state_i.code_off + (int_arg_q >>> int_step);
+          state_o.int_rem  = IntRemWidth'(int_arg_q) & int_mask;
+        end
       end
-      CoreAccFll:  state_o.acc = state_i.acc + term_q[CoefFllAcc];
       CoreFreqAcc: state_o.freq = state_i.freq + (state_i.acc >>> (AccFrac - FreqFrac));
       CoreFreqPll: state_o.freq = state_i.freq + term_q[CoefPllFreq];
       CoreFreqFll: state_o.freq = state_i.freq + term_q[CoefFllFreq];
 
-      // remainders of the three roundings
+      // remainders of the carrier and code roundings
       CoreCarrRound: state_o.carr_rem = {~carr_arg[7], carr_arg[6:0]};
-      CoreAidMul: state_o.aid_rem = {~aid_arg[5], aid_arg[4:0]};
-      CoreCodeRound: state_o.code_rem = {~code_arg[7], code_arg[6:0]};
+      CoreCodeRound: state_o.code_rem = {~code_arg[CodeFrac-1], code_arg[CodeFrac-2:0]};
       default: ;
     endcase
   end
@@ -283,6 +347,11 @@ module cph_loop_filter
   `CPH_ASSERT(
       FilterScaleStep,
       mul_valid_i && mul_tag_i inside {[TagScalePllAcc : TagScaleDllInt]} |-> step_i == CoreWaitPhase)
-  `CPH_ASSERT(FilterSeedAidStep, mul_valid_i && mul_tag_i == TagAidLow |-> step_i == CoreSeedWait)
+  `CPH_ASSERT(
+      FilterShiftRange,
+      step_i == CoreFilterMul && (issue_i != 3'(TermDllInt) || int_shift_i != '0) |-> !term_underflow[term_sel])
+  `CPH_ASSERT(FilterSeedAidStep,
+              mul_valid_i && mul_tag_i == TagAidLow |-> step_i inside {CoreSeedWait, CoreAidWait})
+  `CPH_ASSERT(FilterAidShift, step_i == CoreAidMul |-> coef_i[CoefAid].shift >= 5'(AidShift))
 
 endmodule

@@ -35,9 +35,33 @@ package cph_loop_pkg;
   localparam int unsigned AccFrac = 16;
   localparam int unsigned AidShift = 6;
 
+  // the code rate is summed in 2^-CodeFrac FCW, so the aid needs no rounding of its own
+  localparam int unsigned CodeFrac = FreqFrac + AidShift;
+
+  // dll integrator products carry IntGuard bits below 2^-8 FCW into its error-fed rounding
+  localparam int unsigned IntGuard = 8;
+  localparam int unsigned MaxIntShift = 15;
+  localparam int unsigned IntRemWidth = MaxIntShift + IntGuard;
+
+  // block sums of |I| and of I^2 + Q^2 over at most 2^MaxBlockShift dumps
+  localparam int unsigned SumAmpWidth = 15 + MaxBlockShift;
+  localparam int unsigned PowerWidth = 31;
+  localparam int unsigned SumPowerWidth = PowerWidth + MaxBlockShift;
+
+  // pre-long factor of a coefficient, unsigned in 2^-FactorFrac
+  localparam int unsigned FactorWidth = 11;
+  localparam int unsigned FactorFrac = 8;
+
   // synchronization thresholds
   localparam int unsigned BitSyncCount = 16;
   localparam int unsigned BitSyncOther = 8;
+
+  // a bin reaching BitSyncCount decides, so a bin holds at most one less
+  localparam int unsigned HistWidth = $clog2(BitSyncCount);
+
+  // phase lock held over this many 20-epoch periods before L5 posts the long length
+  localparam int unsigned LockAgeWidth = 7;
+  localparam int unsigned LockSettle = 75;
 
   // L5 Q5 Neuman-Hofman code, bit j is chip j
   localparam logic [SecPeriod-1:0] Nh20 = 20'h72B20;
@@ -65,6 +89,7 @@ package cph_loop_pkg;
   endfunction
 
   typedef struct packed {
+    logic [FactorWidth-1:0] factor;
     logic [4:0] shift;
     logic signed [15:0] mant;
   } coef_t;
@@ -74,21 +99,22 @@ package cph_loop_pkg;
     logic signed [31:0] freq;
     logic signed [31:0] code_off;
     logic signed [7:0] carr_rem;
-    logic signed [5:0] aid_rem;
-    logic signed [7:0] code_rem;
+    logic signed [CodeFrac-1:0] code_rem;
+    logic [IntRemWidth-1:0] int_rem;
     logic [23:0] amp;
     logic [23:0] quad;
     logic [31:0] power;
-    logic [31:0] noise;
-    logic [31:0] sum_amp;
-    logic [31:0] sum_power;
-    logic [7:0] block_count;
+    logic [PowerWidth-1:0] noise;
+    logic [SumAmpWidth-1:0] sum_amp;
+    logic [SumPowerWidth-1:0] sum_power;
+    logic [MaxBlockShift-1:0] block_count;
     logic [15:0] angle;
     logic have_prev;
     logic prev_sign;
     logic [7:0] last_epoch;
     logic [4:0] bin;
-    logic [SecPeriod-1:0][4:0] hist;
+    logic [LockAgeWidth-1:0] lock_age;
+    logic [SecPeriod-1:0][HistWidth-1:0] hist;
     logic [SecPeriod-1:0] window;
     logic [4:0] window_fill;
     logic sec_known;
@@ -131,6 +157,7 @@ package cph_loop_pkg;
     CoreSyncPost,
     CoreBlock,
     CoreBlockMul,
+    CoreBlockFrac,
     CoreBlockWait,
     CoreBlockNoise,
     CoreBlockLog,
@@ -147,6 +174,7 @@ package cph_loop_pkg;
     CoreCarrSum,
     CoreCarrRound,
     CoreAidMul,
+    CoreAidLow,
     CoreAidWait,
     CoreCodeDll,
     CoreCodeTerm,
@@ -165,6 +193,7 @@ package cph_loop_pkg;
     TagAid,
     TagAmp,
     TagSignal,
+    TagSignalFrac,
     TagDb,
     TagPllAcc,
     TagPllFreq,
@@ -175,7 +204,10 @@ package cph_loop_pkg;
     TagDllInt,
     TagScalePllAcc,
     TagScalePllFreq,
+    TagScalePllProp,
     TagScaleFllAcc,
+    TagScaleFllFreq,
+    TagScaleDll,
     TagScaleDllInt,
     TagAidLow
   } mul_tag_e;

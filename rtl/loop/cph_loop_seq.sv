@@ -20,6 +20,9 @@ module cph_loop_seq
     output logic              seed_o
 );
 
+  // pre-long mantissas scaled while the phase divide runs
+  localparam logic [2:0] ScaleIssues = 3'd7;
+
   core_state_e state_q;
   logic [2:0] issue_q;
   logic seed_q;
@@ -77,7 +80,7 @@ module cph_loop_seq
           issue_q <= '0;
         end
         CoreWaitPhase: begin
-          if (issue_q != 3'd4) begin
+          if (issue_q != ScaleIssues) begin
             issue_q <= issue_q + 3'd1;
           end
           if (div_done_i) begin
@@ -102,9 +105,10 @@ module cph_loop_seq
           state_q <= block_end_i ? CoreBlockMul : CoreFilterMul;
           issue_q <= '0;
         end
-        CoreBlockMul: state_q <= CoreBlockWait;
+        CoreBlockMul: state_q <= CoreBlockFrac;
+        CoreBlockFrac: state_q <= CoreBlockWait;
         CoreBlockWait: begin
-          if (mul_valid_i && mul_tag_i == TagSignal) begin
+          if (mul_valid_i && mul_tag_i == TagSignalFrac) begin
             state_q <= CoreBlockNoise;
           end
         end
@@ -144,9 +148,10 @@ module cph_loop_seq
         CoreFreqFll: state_q <= CoreCarrSum;
         CoreCarrSum: state_q <= CoreCarrRound;
         CoreCarrRound: state_q <= CoreAidMul;
-        CoreAidMul: state_q <= CoreAidWait;
+        CoreAidMul: state_q <= CoreAidLow;
+        CoreAidLow: state_q <= CoreAidWait;
         CoreAidWait: begin
-          if (mul_valid_i && mul_tag_i == TagAid) begin
+          if (mul_valid_i && mul_tag_i == TagAidLow) begin
             state_q <= CoreCodeDll;
           end
         end
@@ -166,7 +171,7 @@ module cph_loop_seq
 
   `CPH_ASSERT(SeqStartIdle, start_i |-> state_q == CoreIdle)
   `CPH_ASSERT(SeqIssueRange, state_q inside {CoreSquare, CoreFilterMul} |-> issue_q <= 3'd6)
-  `CPH_ASSERT(SeqScaleDone, state_q == CoreDllDen |-> issue_q == 3'd4)
+  `CPH_ASSERT(SeqScaleDone, state_q == CoreDllDen |-> issue_q == ScaleIssues)
   `CPH_ASSERT_KNOWN(SeqStateKnown, state_q)
 
 endmodule

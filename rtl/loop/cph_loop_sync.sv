@@ -62,9 +62,9 @@ module cph_loop_sync
   endfunction
 
   // every bin except the counted one is at most the limit
-  function automatic logic others_low(logic [SecPeriod-1:0][4:0] hist, sec_t bin);
+  function automatic logic others_low(logic [SecPeriod-1:0][HistWidth-1:0] hist, sec_t bin);
     for (int b = 0; b < SecPeriod; b++) begin
-      if (sec_t'(b) != bin && hist[b] > 5'(BitSyncOther)) begin
+      if (sec_t'(b) != bin && hist[b] > HistWidth'(BitSyncOther)) begin
         return 1'b0;
       end
     end
@@ -81,8 +81,14 @@ module cph_loop_sync
 
   logic [4:0] bin_count;
   nh_match_t match;
+  logic period_end;
+  logic lock_settled;
 
-  assign bin_count = (state_i.hist[state_i.bin] == 5'd31) ? 5'd31 : state_i.hist[state_i.bin] + 5'd1;
+  // the epoch count passes a multiple of 20 within this dump's interval
+  assign period_end = (6'(state_i.bin) + 6'(interval_i) >= 6'(SecPeriod)) || (interval_i > 8'(SecPeriod));
+  assign lock_settled = state_i.phase_lock && (state_i.lock_age >= LockAgeWidth'(LockSettle));
+
+  assign bin_count = 5'(state_i.hist[state_i.bin]) + 5'd1;
   assign match = nh_search(state_i.window);
 
   // update posted with the result
@@ -112,6 +118,7 @@ module cph_loop_sync
 
       CoreSeedSet: begin
         state_o.bin = remainder_i;
+        state_o.lock_age = '0;
         state_o.hist = '0;
         state_o.window = '0;
         state_o.window_fill = '0;
@@ -134,6 +141,11 @@ module cph_loop_sync
       CoreSyncUpdate: begin
         state_o.bin = (interval_i > 8'(SecPeriod)) ? state_i.bin :
             wrap20(6'(state_i.bin) + 6'(interval_i));
+        if (!state_i.phase_lock) begin
+          state_o.lock_age = '0;
+        end else if (period_end && state_i.lock_age != '1) begin
+          state_o.lock_age = state_i.lock_age + LockAgeWidth'(1);
+        end
         state_o.posted_sec = 1'b0;
 
         if (state_i.posted_sec && applied_loop) begin
@@ -159,7 +171,7 @@ module cph_loop_sync
             end else if (bin_count >= 5'(BitSyncCount)) begin
               state_o.hist = '0;
             end else begin
-              state_o.hist[state_i.bin] = bin_count;
+              state_o.hist[state_i.bin] = HistWidth'(bin_count);
             end
           end
         end
@@ -175,6 +187,9 @@ module cph_loop_sync
         end
       end
 
+      // The long length waits for phase lock. NH20 sync can come within 20 dumps of a handover,
+      // while the lock detector fires within a few and the 1 ms loop still rings from an FLL step,
+      // so L5 posts its length apart from the secondary phase, once the lock has held.
       CoreSyncPost: begin
         if (nh_sync_mode && !state_i.sec_sync && state_i.window_fill == 5'(SecPeriod) &&
             match.found && state_i.sec_known) begin
@@ -182,19 +197,21 @@ module cph_loop_sync
           state_o.polarity = match.inverse;
           state_o.posted_sec = 1'b1;
           state_o.posted_phase = sec_after(state_i.sec_index, 6'(match.shift));
-          state_o.long_posted = 1'b1;
-          lengthen_d = !state_i.long_posted;
           sec_valid_d = 1'b1;
           sec_phase_d = sec_after(state_i.sec_index, 6'(match.shift));
-          coh_valid_d = 1'b1;
-          coh_d = coh_target_i;
         end else if (nh_sync_mode && !state_i.sec_known) begin
           state_o.posted_sec = 1'b1;
           state_o.posted_phase = '0;
           sec_valid_d = 1'b1;
           sec_phase_d = '0;
+        end else if (nh_sync_mode && state_i.sec_sync && !state_i.long_posted && lock_settled) begin
+          state_o.long_posted = 1'b1;
+          lengthen_d = 1'b1;
+          coh_valid_d = 1'b1;
+          coh_d = coh_target_i;
         end
-        if (bit_sync_mode && state_i.bit_sync && !state_i.posted_sec && !state_i.sec_known) begin
+        if (bit_sync_mode && state_i.bit_sync && !state_i.posted_sec && !state_i.sec_known &&
+            state_i.phase_lock) begin
           state_o.posted_sec = 1'b1;
           state_o.posted_phase = sec_after(state_i.bin, 6'(SecPeriod) - 6'(state_i.bit_phase));
           state_o.long_posted = 1'b1;

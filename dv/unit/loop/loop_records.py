@@ -20,7 +20,9 @@ APPLIED_COH = 9
 APPLIED_SEC = 10
 CARRIER_FCW = 11
 CODE_FCW = 12
-COLUMNS = 13
+PROMPT_I = 13
+PROMPT_Q = 14
+COLUMNS = 15
 
 
 def read_records(path, epochs, channels):

@@ -30,6 +30,8 @@ module tb_loop;
   int channels;
   int sig_mode;
   int amplitude_milli;
+  int cn0_groups;
+  int cn0_step_centi;
   int dopp_start_mhz;
   int dopp_offset_mhz;
   int dopp_fine_nhz;
@@ -267,13 +269,23 @@ module tb_loop;
     endcase
   endfunction
 
+  // channels in cn0_groups groups, each cn0_step_centi hundredths of a dB below the one before
+  function automatic real channel_amplitude(int ch);
+    real amp;
+    amp = real'(amplitude_milli) / 1000.0;
+    if (cn0_groups > 1) begin
+      amp = amp * 10.0 ** (-real'((ch % cn0_groups) * cn0_step_centi) / 2000.0);
+    end
+    return amp;
+  endfunction
+
   // one epoch of one channel from the truth and the NCOs in effect, added to the open interval
   task automatic correlate(int ch, int k);
     real df, amp, mean_phase, tau, half, re, im, sign, rc, rate, data_sign;
     real shape[3];
     int base, words;
     df = freq_true[ch] - fcw_hz(carr_fcw[ch]);
-    amp = real'(amplitude_milli) / 1000.0 * sinc(df * Period);
+    amp = channel_amplitude(ch) * sinc(df * Period);
     mean_phase = phase_err[ch] + df * Period / 2.0 + rate_true * Period * Period / 6.0;
     rc = real'(code_fcw[ch]) * SampleRate / Fcw;
     rate = chip_rate() * (1.0 + freq_true[ch] / carrier());
@@ -383,6 +395,7 @@ module tb_loop;
     int index;
     int applied_coh;
     int applied_sec;
+    cplx_t tracked;
     string path;
 
     burst_max = 0;
@@ -505,9 +518,11 @@ module tb_loop;
           mbox[ch].hdr.flags.loop = from_loop;
         end
         if (record_on != 0) begin
-          $fdisplay(result_fd, "%0d %0d %.9e %.9e %0d %0d %0d %0d %0d %0d %0d %0d %0d", k, ch,
-                    last_phase[ch], last_tau[ch], status[ch], dumped[ch], length, index,
-                    t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code);
+          tracked = (sig_mode == 2) ? mbox[ch].sums[SumPilotPrompt] : mbox[ch].sums[SumDataPrompt];
+          $fdisplay(result_fd, "%0d %0d %.9e %.9e %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", k,
+                    ch, last_phase[ch], last_tau[ch], status[ch], dumped[ch], length, index,
+                    t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code,
+                    tracked.i, tracked.q);
         end
       end
       entry = take ? mbox[take_sel] : ~mbox[take_sel];

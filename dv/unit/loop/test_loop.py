@@ -6,6 +6,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import cph_loopcoef as lc
+import loop_model as lm
 import loop_records as rec
 
 NUM_CH = 36
@@ -96,6 +97,7 @@ async def reset(dut):
 def settings(dut, data_seed, **kw):
     """Testbench settings. data_seed starts the generator of the data bits and symbols."""
     defaults = dict(data_seed=data_seed, epochs=2000, channels=NUM_CH, sig_mode=0, amplitude_milli=0,
+                    cn0_groups=1, cn0_step_centi=0,
                     dopp_start_mhz=-3000000, dopp_offset_mhz=0, dopp_fine_nhz=0,
                     dopp_rate_mhz=0, code_offset_milli=0, phase_offset_milli=0, data_on=0,
                     l5_data_on=0, nh_on=0, nh_base=0, bit_base=0, steer_on=0,
@@ -369,7 +371,10 @@ CODE_BIAS_LIMIT = 1e-5
 FREQ_LSB = lc.SAMPLE_RATE / 2.0 ** 40
 
 
-async def rounding_point(dut, fraction):
+async def handover_point(dut, fraction):
+    """One noise-free C/A channel handed over at a Doppler whose code FCW lies `fraction` of an
+    LSB above an integer, with the FCWs that a STEER would carry. Returns the Doppler, the
+    handover Doppler and the true frequency in hertz, and the records."""
     doppler = rec.code_fraction_doppler(1000.0, fraction)
     start_mhz = rec.handover_doppler_mhz(doppler)
     offset_mhz, fine_nhz = divmod(round((doppler - start_mhz / 1000.0) * 1e9), 1000000)
@@ -380,8 +385,14 @@ async def rounding_point(dut, fraction):
     await load_noise(dut)
     await loops_on(dut, lc.SIG_CA, channels=range(1))
     await run(dut)
-    harness = check_harness(dut, dut._log)
+    truth = start_mhz / 1000.0 + offset_mhz / 1000.0 + fine_nhz * 1e-9
     records = rec.read_records(RESULT_FILE, ROUNDING_EPOCHS, 1)[:, 0]
+    return doppler, start_mhz / 1000.0, truth, records
+
+
+async def rounding_point(dut, fraction):
+    doppler, _, _, records = await handover_point(dut, fraction)
+    harness = check_harness(dut, dut._log)
     carrier_error = records[0, rec.CARRIER_FCW] - rec.carrier_fcw(doppler)
     code_error = records[0, rec.CODE_FCW] - rec.code_fcw(doppler)
     settled = records[ROUNDING_SETTLE:]
@@ -430,20 +441,48 @@ async def test_rounding_bias(dut):
     assert not problems
 
 
+# the loop arithmetic adds at most this to the code error of a floating-point loop
+FLOAT_CODE_LIMIT = 5e-6
+
+
+@cocotb.test()
+async def test_code_bias_float(dut):
+    """Noise-free handover points: the code error equals that of a floating-point loop."""
+    # Both loops see integer sums, so the code error that remains in the floating-point loop
+    # comes from the correlator and what the loops add to it comes from their own arithmetic.
+    await reset(dut)
+    problems = []
+    ctrl, coefs = lc.loops(PLL_BN, FLL_BN, DLL_BN, sig=lc.SIG_CA)
+    amp = int(amplitude(50) * 1000) / 1000.0
+    for fraction in (1.0 / 32.0, 0.5):
+        _, start, truth, records = await handover_point(dut, fraction)
+        if not check_harness(dut, dut._log) or not status_fields(dut, 0)["phase_lock"]:
+            problems.append(f"code FCW fraction {fraction}: harness or phase lock")
+        loops_mean = float(records[ROUNDING_SETTLE:, rec.DELAY].mean())
+        float_mean = lm.float_code_error(ctrl, coefs, amp, start, truth, ROUNDING_EPOCHS,
+                                         ROUNDING_SETTLE)
+        dut._log.info(f"code FCW fraction {fraction}: mean code error over dumps {ROUNDING_SETTLE} "
+                      f"to {ROUNDING_EPOCHS} {loops_mean:+.3e} chip, floating-point loop "
+                      f"{float_mean:+.3e} chip, difference {loops_mean - float_mean:+.2e} chip")
+        if abs(loops_mean - float_mean) > FLOAT_CODE_LIMIT:
+            problems.append(f"code FCW fraction {fraction}: the loops add "
+                            f"{loops_mean - float_mean:+.2e} chip to the floating-point loop")
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems
+
+
 COHERENT_CN0 = 40
 LONG_DUMPS = 200
 FIRST_DUMPS = 20
-# NH20 sync comes about 20 dumps after the seed, while the frequency integrator still holds the
-# start-up noise of the 1 ms loop, and the long loop takes about a second to work that off
-L5_SETTLE = 100
 WIDE_SETTLE = 100
 # the early-late power discriminator is linear out to half the spacing
 CODE_LOCK = 0.5
 
 
-async def coherent_case(dut, sig, coh_ms, channels, epochs, seed, settle=0):
+async def coherent_case(dut, sig, coh_ms, channels, epochs, seed):
     """Sync at 1 ms, then the long length, at the bandwidth limits for that length. The long
-    jitter is taken over the full-length dumps after the first `settle`."""
+    jitter is taken over every full-length dump from the first."""
     period = coh_ms * 1e-3
     pll_bn, fll_bn, dll_bn = 0.2 / period, 0.1 / period, 0.05 / period
     costas = sig == lc.SIG_CA
@@ -501,9 +540,10 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed, settle=0):
             problems.append(f"ch {ch}: posted length code {posted}, in effect {in_effect}, "
                             f"configured {coh_code}")
 
-        # lock over the full-length dumps
-        phase = rec.interval_means(rows[:, rec.PHASE], epochs_after)
-        delay = rec.interval_means(rows[:, rec.DELAY], epochs_after)
+        # lock over the full-length dumps, the first one included
+        ends = np.concatenate(([change + 1], epochs_after))
+        phase = rec.interval_means(rows[:, rec.PHASE], ends)
+        delay = rec.interval_means(rows[:, rec.DELAY], ends)
         slipped = rec.slips(phase)
         if slipped or not status["phase_lock"] or not status["code_lock"]:
             problems.append(f"ch {ch}: {slipped} slips, phase lock {status['phase_lock']}, "
@@ -511,10 +551,9 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed, settle=0):
         worst = int(np.argmax(np.abs(delay)))
         if abs(delay[worst]) >= CODE_LOCK:
             problems.append(f"ch {ch}: code error {delay[worst]:+.3f} chip at long dump {worst}")
-        settled = phase[settle:]
-        long_phase.append(settled - settled.mean())
-        long_code.append(delay[settle:])
-        first.append((np.max(np.abs(phase[:FIRST_DUMPS] - settled.mean())),
+        long_phase.append(phase - phase.mean())
+        long_code.append(delay)
+        first.append((np.max(np.abs(phase[:FIRST_DUMPS] - phase.mean())),
                       np.max(np.abs(delay[:FIRST_DUMPS]))))
 
         # synchronization
@@ -553,17 +592,16 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed, settle=0):
         phase_step, delay_step = np.max(first, axis=0)
         log.info(f"{name} long length, first {FIRST_DUMPS} dumps: phase within {phase_step:.3f} "
                  f"cycle of the mean, code error within {delay_step:.3f} chip")
-        log.info(f"{name} long length, {sum(sizes)} dumps after the first {settle} of each "
-                 f"channel: PLL {pll:.3f} deg (theory {pll_th:.3f}, {pll / pll_th - 1:+.1%}, "
+        log.info(f"{name} long length, {sum(sizes)} dumps: PLL {pll:.3f} deg (theory {pll_th:.3f}, {pll / pll_th - 1:+.1%}, "
                  f"spread {spread[0]:.1%}), DLL {dll:.5f} chip (theory {dll_th:.5f}, "
                  f"{dll / dll_th - 1:+.1%}, spread {spread[1]:.1%}), C/N0 estimate "
                  f"{np.mean(cn0):.2f} dB-Hz")
         if abs(pll / pll_th - 1) > TOLERANCE or abs(dll / dll_th - 1) > TOLERANCE:
             problems.append(f"{coh_ms} ms jitter is not that of the programmed loop")
     if wide_phase:
-        # The 1 ms loop before the change runs the programmed words with the products scaled.
-        # Its phase error is taken about each channel's mean over a few hundred dumps, which
-        # also removes the slow part of the error of a loop of a few hertz.
+        # The 1 ms loop before the change runs the programmed words with the pre-long factors, at
+        # the programmed bandwidths. Its phase error is taken about each channel's mean over a few
+        # hundred dumps, which also removes the slow part of the error of a loop of a few hertz.
         presync = lc.presync_gains(*words)
         pll_bn_1ms, _, dll_bn_1ms = lc.realized(*words, gains=presync)
         response = lc.loop_response(lc.pll_filter(*presync["pll"]), 4000)
@@ -571,17 +609,18 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed, settle=0):
         kept = sum(n * rec.mean_removed_fraction(response, n) for n in sizes) / sum(sizes)
         pll = np.sqrt(np.mean(np.concatenate(wide_phase) ** 2)) * 360.0
         dll = np.sqrt(np.mean(np.concatenate(wide_code) ** 2))
-        pll_th = theory_pll(COHERENT_CN0, True, pll_bn_1ms, 1e-3) * math.sqrt(kept)
-        dll_th = theory_dll(COHERENT_CN0, dll_bn_1ms, 1.0, 1e-3)
+        pll_th = theory_pll(COHERENT_CN0, True, pll_bn, 1e-3) * math.sqrt(kept)
+        dll_th = theory_dll(COHERENT_CN0, dll_bn, 1.0, 1e-3)
         seconds = sum(sizes) * 1e-3
-        spread = [0.5 / math.sqrt(2.0 * bn * seconds) for bn in (pll_bn_1ms, dll_bn_1ms)]
-        log.info(f"{name} at 1 ms before the change, {sum(sizes)} dumps: PLL {pll:.3f} deg "
-                 f"(theory at the realized {pll_bn_1ms:.2f} Hz about the mean of each channel "
+        spread = [0.5 / math.sqrt(2.0 * bn * seconds) for bn in (pll_bn, dll_bn)]
+        log.info(f"{name} at 1 ms before the change, {sum(sizes)} dumps, z-domain bandwidths of the "
+                 f"scaled words {pll_bn_1ms:.2f} Hz (PLL) and {dll_bn_1ms:.2f} Hz (DLL): PLL "
+                 f"{pll:.3f} deg (theory at {pll_bn:g} Hz about the mean of each channel "
                  f"{pll_th:.3f}, {pll / pll_th - 1:+.1%}, spread {spread[0]:.1%}), DLL {dll:.5f} "
-                 f"chip (theory at the realized {dll_bn_1ms:.2f} Hz {dll_th:.5f}, "
-                 f"{dll / dll_th - 1:+.1%}, spread {spread[1]:.1%})")
+                 f"chip (theory at {dll_bn:g} Hz {dll_th:.5f}, {dll / dll_th - 1:+.1%}, spread "
+                 f"{spread[1]:.1%})")
         if abs(pll / pll_th - 1) > TOLERANCE or abs(dll / dll_th - 1) > TOLERANCE:
-            problems.append("1 ms jitter before the change is not that of the scaled loop")
+            problems.append("1 ms jitter before the change is not that of the programmed loop")
     else:
         log.info(f"{name}: NH20 sync ends the 1 ms dumps within about 25 epochs, too few to "
                  f"measure the jitter of the 1 ms loop")
@@ -605,13 +644,13 @@ async def test_coherent_ca_5ms(dut):
 @cocotb.test()
 async def test_coherent_l5_10ms(dut):
     """L5 NH20 sync, then 10 ms dumps on the NH10 periods."""
-    await coherent_case(dut, lc.SIG_L5, 10, channels=8, epochs=2150, seed=820, settle=L5_SETTLE)
+    await coherent_case(dut, lc.SIG_L5, 10, channels=8, epochs=3700, seed=820)
 
 
 @cocotb.test()
 async def test_coherent_l5_20ms(dut):
     """L5 NH20 sync, then 20 ms dumps on the NH20 periods."""
-    await coherent_case(dut, lc.SIG_L5, 20, channels=8, epochs=4150, seed=830, settle=L5_SETTLE)
+    await coherent_case(dut, lc.SIG_L5, 20, channels=8, epochs=5700, seed=830)
 
 
 @cocotb.test()
@@ -653,8 +692,106 @@ async def test_pilot_polarity(dut):
     assert ok and not wrong
 
 
+# C/N0 points of the four channel groups, and the limits against the estimator's model on the
+# same sums and against the truth
+CN0_POINTS = (50, 45, 40, 35)
+CN0_MODEL_LIMIT = 0.1
+CN0_TRUTH_LIMIT = 1.0
+
+
+def cn0_blocks(rows, ctrl):
+    """Per complete C/N0 block of one channel: the dumps' length in epochs, the estimate of the
+    model on the scaled prompt sums and the one the loops report after the block's last dump."""
+    shift = (ctrl >> 8) & 0xF
+    block = 1 << min(7, (ctrl >> 12) & 0xF)
+    dumps = np.flatnonzero(rows[:, rec.DUMP] == 1)
+    prompt = (np.clip(rows[:, rec.PROMPT_I].astype(np.int64) >> shift, -32767, 32767)
+              + 1j * np.clip(rows[:, rec.PROMPT_Q].astype(np.int64) >> shift, -32767, 32767))
+    intervals = np.diff(dumps)
+    # The seed dump starts no block, the first dump longer than an epoch restarts the count, and
+    # a block takes only dumps of the length in effect.
+    runs = [dumps[1:][intervals == 1]]
+    longer = np.flatnonzero(intervals > 1)
+    if longer.size:
+        first = longer[0]
+        length = intervals[-1]
+        runs = [dumps[1:first + 1][intervals[:first] == 1],
+                dumps[first + 1:][intervals[first:] == length]]
+    results = []
+    for run in runs:
+        for start in range(0, len(run) - block + 1, block):
+            members = run[start:start + block]
+            last = members[-1]
+            if last + 1 >= len(rows):
+                continue
+            length = int(intervals[np.searchsorted(dumps, last) - 1])
+            model = lm.cn0_estimate(prompt[members], length * 1e-3)
+            reported = (int(rows[last + 1, rec.STATUS]) & 0xFFFF) / 256.0
+            results.append((length, last, model, reported))
+    return results
+
+
+async def cn0_case(dut, coh_ms, epochs, seed):
+    """Channel groups at 50, 45, 40 and 35 dB-Hz, C/A at one coherent length."""
+    period = coh_ms * 1e-3
+    sync = coh_ms > 1
+    block_shift = 5 if sync else 7
+    await reset(dut)
+    write_noise(seed, epochs)
+    settings(dut, seed, epochs=epochs, sig_mode=lc.SIG_CA,
+             amplitude_milli=int(amplitude(CN0_POINTS[0]) * 1000), cn0_groups=len(CN0_POINTS),
+             cn0_step_centi=round(100 * (CN0_POINTS[0] - CN0_POINTS[1])), data_on=1, bit_base=2,
+             record_on=1)
+    await load_noise(dut)
+    if sync:
+        ctrl, _ = await loops_on(dut, lc.SIG_CA, pll_bn=0.1 / period, fll_bn=0.05 / period,
+                                 dll_bn=0.025 / period, coh_ms=coh_ms, sync=True,
+                                 block_shift=block_shift)
+    else:
+        ctrl, _ = await loops_on(dut, lc.SIG_CA, block_shift=block_shift)
+    await run(dut)
+    problems = [] if check_harness(dut, dut._log) else ["harness"]
+    records = rec.read_records(RESULT_FILE, epochs, NUM_CH)
+
+    worst = 0.0
+    estimates = {cn0: [] for cn0 in CN0_POINTS}
+    for ch in range(NUM_CH):
+        blocks = cn0_blocks(records[:, ch], ctrl)
+        at_length = [b for b in blocks if b[0] == coh_ms and b[1] >= (SETTLE if not sync else 0)]
+        if len(at_length) < 3:
+            problems.append(f"ch {ch}: {len(at_length)} complete blocks at {coh_ms} ms")
+        for length, last, model, reported in blocks:
+            worst = max(worst, abs(reported - model))
+            if abs(reported - model) > CN0_MODEL_LIMIT:
+                problems.append(f"ch {ch}: block ending at epoch {last + 1} ({length} ms) reads "
+                                f"{reported:.2f} dB-Hz, model {model:.2f}")
+        estimates[CN0_POINTS[ch % len(CN0_POINTS)]] += [b[3] for b in at_length]
+    dut._log.info(f"C/N0 at {coh_ms} ms: largest difference from the model on the same sums "
+                  f"{worst:.3f} dB (limit {CN0_MODEL_LIMIT})")
+    for cn0, values in estimates.items():
+        mean = float(np.mean(values)) if values else math.nan
+        dut._log.info(f"  {cn0} dB-Hz: mean of {len(values)} block estimates {mean:.2f} dB-Hz, "
+                      f"spread {np.std(values):.2f} dB")
+        if not abs(mean - cn0) <= CN0_TRUTH_LIMIT:
+            problems.append(f"{coh_ms} ms, {cn0} dB-Hz: mean estimate {mean:.2f} dB-Hz")
+    return problems
+
+
+@cocotb.test()
+async def test_cn0_estimator(dut):
+    """C/N0 at 1, 10 and 20 ms against the estimator's model on the same sums and the truth."""
+    problems = []
+    for coh_ms, epochs, seed in ((1, 2000, 1000), (10, 3400, 1010), (20, 5000, 1020)):
+        problems += await cn0_case(dut, coh_ms, epochs, seed)
+    for problem in problems[:40]:
+        dut._log.error(problem)
+    assert not problems, f"{len(problems)} problems"
+
+
 # PLL gain range that the z-domain design must tolerate at Bn T 0.2, and its upper margin at 0.3
 PLL_MARGINS = (0.38, 2.4)
+# realized bandwidth of the 1 ms loop before the long length, against the programmed one
+PRESYNC_BANDWIDTH = 0.10
 PLL_UPPER_AT_03 = 1.97
 
 
@@ -675,6 +812,15 @@ async def test_stability_limits(dut):
             if abs(bandwidth / limit - 1) > 0.005:
                 problems.append(f"{coh_ms} ms: {loop.upper()} G(z) gives Bn T {bandwidth:.4f}, "
                                 f"programmed {limit}")
+
+        # the 1 ms loop before the long length realizes the programmed bandwidths too
+        if coh_ms > 1:
+            for loop, limit in (("pll", 0.2), ("fll", 0.1), ("dll", 0.05)):
+                bandwidth = lc.closed_loop_bandwidth(loop, presync) * period
+                if abs(bandwidth / limit - 1) > PRESYNC_BANDWIDTH:
+                    problems.append(f"{coh_ms} ms: {loop.upper()} at 1 ms before the long length "
+                                    f"realizes {bandwidth / period:.2f} Hz, programmed "
+                                    f"{limit / period:g} Hz")
 
         # as programmed, and the scaled 1 ms loop that runs until the long length is posted
         for kind, values in (("long", gains), ("1 ms", presync)):
