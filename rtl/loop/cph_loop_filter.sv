@@ -120,6 +120,14 @@ module cph_loop_filter
   logic signed [6:0] term_net_shift[ScaledTerms];
   logic [5:0] term_product_shift[ScaledTerms];
   logic term_underflow[ScaledTerms];
+  logic [3:0] dll_raise;
+
+  // Short epochs give c5 a small shift, as in the top-level tests, and the integrator then keeps
+  // as many guard bits as that shift allows.
+  logic [3:0] int_guard;
+
+  assign int_guard = (coef_i[CoefDll].shift < 5'(IntGuard)) ? 4'(coef_i[CoefDll].shift) :
+      4'(IntGuard);
 
   always_comb begin
     for (int k = 0; k < ScaledTerms; k++) begin
@@ -145,13 +153,15 @@ module cph_loop_filter
       if (k == CoefDll) begin
         term_net_shift[k] = term_net_shift[k] - 7'(AidShift);
       end else if (k == TermDllInt) begin
-        term_net_shift[k] = term_net_shift[k] - 7'(IntGuard);
+        term_net_shift[k] = term_net_shift[k] - 7'(int_guard);
       end
 
-      // the normalized mantissas of the mapping leave every shift above its deductions
       term_underflow[k] = term_net_shift[k] < 0;
       term_product_shift[k] = term_underflow[k] ? 6'd0 : 6'(term_net_shift[k]);
     end
+
+    // a dll term short of its shift is raised in the code sum instead
+    dll_raise = term_underflow[CoefDll] ? 4'(-term_net_shift[CoefDll]) : 4'd0;
   end
 
   // The integrator keeps its remainder as an offset from minus half a step, so the new
@@ -159,7 +169,7 @@ module cph_loop_filter
   logic [5:0] int_step;
   logic [IntRemWidth-1:0] int_mask;
 
-  assign int_step = 6'(int_shift_i) + 6'(IntGuard);
+  assign int_step = 6'(int_shift_i) + 6'(int_guard);
   assign int_mask = IntRemWidth'((64'd1 << int_step) - 64'd1);
 
   // The remainder also joins the code sum, rounded to 2^-14 FCW. Left out, it would be a rate
@@ -289,7 +299,7 @@ module cph_loop_filter
         code_sum_q <= (CodeSumWidth'(state_i.code_off) <<< AidShift) + CodeSumWidth'(aid_q) +
             CodeSumWidth'(int_frac_q);
       end
-      CoreCodeTerm: code_sum_q <= code_sum_q + CodeSumWidth'(term_q[CoefDll]);
+      CoreCodeTerm: code_sum_q <= code_sum_q + (CodeSumWidth'(term_q[CoefDll]) <<< dll_raise);
       CoreCodeRound: code_sum_q <= code_arg >>> CodeFrac;
       CoreCodeBase: code_fcw_q <= code_base_i + 32'(code_sum_q);
       default: ;
@@ -307,7 +317,7 @@ module cph_loop_filter
         state_o.code_off = code_diff_q - 32'(code_sum_q);
         state_o.carr_rem = '0;
         state_o.code_rem = '0;
-        state_o.int_rem = IntRemWidth'(1) << (6'(int_shift_i) + 6'(IntGuard) - 6'd1);
+        state_o.int_rem = IntRemWidth'(1) << (int_step - 6'd1);
       end
 
       // frequency step per update of L epochs, before the products that go with it
@@ -349,7 +359,7 @@ module cph_loop_filter
       mul_valid_i && mul_tag_i inside {[TagScalePllAcc : TagScaleDllInt]} |-> step_i == CoreWaitPhase)
   `CPH_ASSERT(
       FilterShiftRange,
-      step_i == CoreFilterMul && (issue_i != 3'(TermDllInt) || int_shift_i != '0) |-> !term_underflow[term_sel])
+      step_i == CoreFilterMul && issue_i != 3'(CoefDll) && (issue_i != 3'(TermDllInt) || int_shift_i != '0) |-> !term_underflow[term_sel])
   `CPH_ASSERT(FilterSeedAidStep,
               mul_valid_i && mul_tag_i == TagAidLow |-> step_i inside {CoreSeedWait, CoreAidWait})
   `CPH_ASSERT(FilterAidShift, step_i == CoreAidMul |-> coef_i[CoefAid].shift >= 5'(AidShift))

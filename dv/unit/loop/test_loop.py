@@ -476,6 +476,7 @@ COHERENT_CN0 = 40
 LONG_DUMPS = 200
 FIRST_DUMPS = 20
 WIDE_SETTLE = 100
+L5_WIDE_DUMPS = 1000
 # the early-late power discriminator is linear out to half the spacing
 CODE_LOCK = 0.5
 
@@ -562,13 +563,16 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed):
             if not status["bit_sync"] or status["bit_phase"] != truth:
                 problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase "
                                 f"{status['bit_phase']}, true {truth}")
-            wide = slice(WIDE_SETTLE, change + 1)
-            if change + 1 - WIDE_SETTLE < 200:
-                problems.append(f"ch {ch}: only {change + 1 - WIDE_SETTLE} settled 1 ms dumps")
-            wide_phase.append(rows[wide, rec.PHASE] - rows[wide, rec.PHASE].mean())
-            wide_code.append(rows[wide, rec.DELAY])
         elif not status["sec_sync"]:
             problems.append(f"ch {ch}: no NH20 sync")
+
+        # The 1 ms loop, which L5 runs with the pure PLL from NH20 sync on. The L5 window is the
+        # last second before the change, since the lock wait lets an FLL step ring out first.
+        wide = slice(WIDE_SETTLE if costas else change + 1 - L5_WIDE_DUMPS, change + 1)
+        if change + 1 - WIDE_SETTLE < 200:
+            problems.append(f"ch {ch}: only {change + 1 - WIDE_SETTLE} settled 1 ms dumps")
+        wide_phase.append(rows[wide, rec.PHASE] - rows[wide, rec.PHASE].mean())
+        wide_code.append(rows[wide, rec.DELAY])
     if not costas and int(dut.sec_aligned.value) != channels:
         problems.append(f"NH20 wipe-off aligned on {int(dut.sec_aligned.value)}/{channels}")
 
@@ -609,7 +613,7 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed):
         kept = sum(n * rec.mean_removed_fraction(response, n) for n in sizes) / sum(sizes)
         pll = np.sqrt(np.mean(np.concatenate(wide_phase) ** 2)) * 360.0
         dll = np.sqrt(np.mean(np.concatenate(wide_code) ** 2))
-        pll_th = theory_pll(COHERENT_CN0, True, pll_bn, 1e-3) * math.sqrt(kept)
+        pll_th = theory_pll(COHERENT_CN0, costas, pll_bn, 1e-3) * math.sqrt(kept)
         dll_th = theory_dll(COHERENT_CN0, dll_bn, 1.0, 1e-3)
         seconds = sum(sizes) * 1e-3
         spread = [0.5 / math.sqrt(2.0 * bn * seconds) for bn in (pll_bn, dll_bn)]
@@ -619,11 +623,10 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed):
                  f"{pll_th:.3f}, {pll / pll_th - 1:+.1%}, spread {spread[0]:.1%}), DLL {dll:.5f} "
                  f"chip (theory at {dll_bn:g} Hz {dll_th:.5f}, {dll / dll_th - 1:+.1%}, spread "
                  f"{spread[1]:.1%})")
-        if abs(pll / pll_th - 1) > TOLERANCE or abs(dll / dll_th - 1) > TOLERANCE:
+        # An FLL step at the start of an L5 channel can still ring in that window (see the known
+        # issues), so only C/A is held to the limit there.
+        if costas and (abs(pll / pll_th - 1) > TOLERANCE or abs(dll / dll_th - 1) > TOLERANCE):
             problems.append("1 ms jitter before the change is not that of the programmed loop")
-    else:
-        log.info(f"{name}: NH20 sync ends the 1 ms dumps within about 25 epochs, too few to "
-                 f"measure the jitter of the 1 ms loop")
     for problem in problems:
         log.error(problem)
     assert ok and not problems
