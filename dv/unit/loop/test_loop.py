@@ -567,7 +567,7 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed):
             problems.append(f"ch {ch}: no NH20 sync")
 
         # The 1 ms loop, which L5 runs with the pure PLL from NH20 sync on. The L5 window is the
-        # last second before the change, since the lock wait lets an FLL step ring out first.
+        # last second before the change, after most of an FLL step at the start has rung out.
         wide = slice(WIDE_SETTLE if costas else change + 1 - L5_WIDE_DUMPS, change + 1)
         if change + 1 - WIDE_SETTLE < 200:
             problems.append(f"ch {ch}: only {change + 1 - WIDE_SETTLE} settled 1 ms dumps")
