@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. Each fault below was shown with a concrete case and the plan was changed. A second reading of
-the plan and the requirements found the cases R1 to R5, and a review of the tracking loops at code
-level, with their coherent lengths, found R6 to R9. The last column names the test or run that
+the plan and the requirements found the cases R1 to R5, a review of the tracking loops at code
+level, with their coherent lengths, found R6 to R9, and a review of the loop arithmetic and
+estimators against floating-point models found R10 to R13. The last column names the test or run that
 covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>``,
 ``dv/top`` (``top``) or ``dv/track`` (``track``).
 
@@ -132,3 +133,23 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - medium
      - The specification limits Bn T to 0.2 for the PLL, 0.1 for the FLL and 0.05 for the DLL.
      - ``loop::test_stability_limits``
+   * - R10
+     - C/A handed over noise-free with the FCWs of a STEER, the code FCW 1/2 LSB above an integer. The DLL integrator's increment round(c5 g / 2^s) was zero for delay errors below about 6e-3 chip, so the code stayed 1.54e-3 chip late (1.16e-4 chip at 1/32 LSB). With error feedback on that increment alone, the rounding of the c6 aid product and the integrator remainder left out of the code rate still moved the code by up to 7e-5 chip inside the band where the early and late sums round to equal values.
+     - high
+     - The integrator increment carries 8 guard bits into an error-fed rounding, the code rate is summed in 2^-14 FCW with the aid formed exactly and the integrator remainder included, and the mapping keeps the integrator on by default. The noise-free code error is that of a floating-point loop on the same integer sums within 1.2e-7 chip. The rest comes from the integer sums and is listed with the rounding test.
+     - ``loop::test_code_bias_float``, ``loop::test_rounding_bias`` (expected failure)
+   * - R11
+     - C/A at 20 ms and 50 dB-Hz, where N is 1/2,000 of the mean prompt power. The block mean of \|I\| truncated to a whole LSB, the per-dump rounding of the power sum and a 16-entry logarithm read 0.3 to 0.4 dB below the estimator on the same sums at 10 and 20 ms. A first long dump shorter than L epochs entered the restarted block, which then read up to 15 dB below the true C/N0.
+     - medium
+     - The mean of \|I\| keeps 8 fractional bits and is squared in two products, the power sum is exact, the logarithms carry 10 fractional bits with a 64-entry correction, and only dumps that span the length in effect enter a block.
+     - ``loop::test_cn0_estimator``
+   * - R12
+     - C/A with bit sync and 20 ms at the bandwidth limits. The 1 ms loop before the change ran the analog prototype of the 20 ms design, whose z-domain correction is larger than 1 ms needs, at a realized 5.24 Hz (PLL) and 1.98 Hz (DLL) for 10 Hz and 2.5 Hz programmed.
+     - medium
+     - Pre-long factors in the spare coefficient bits raise each prototype frequency at 1 ms by a ratio that the mapping solves for the programmed bandwidth. A zero field keeps the bare 1 / L^n.
+     - ``loop::test_stability_limits``, ``loop::test_coherent_ca_20ms``, ``loop::test_coherent_ca_5ms``
+   * - R13
+     - L5 reached NH20 sync about 20 dumps after the seed. A noisy dump before the lock detector's decision let the FLL step the frequency by more than 1 Hz, which rings for about a second in the slow pole pair of the third-order loop, and the two 1 ms dumps around the change were filtered with the long gains. The first long dumps swung up to 0.13 cycle, and 0.26 cycle once the 1 ms loop ran at its programmed bandwidth.
+     - medium
+     - The long length waits for phase lock, on L5 until the lock has held for 75 periods of 20 epochs, and the 1 ms dumps between its post and the first long dump leave the filters as they are.
+     - ``loop::test_coherent_l5_10ms``, ``loop::test_coherent_l5_20ms`` (jitter from the first long dump)

@@ -9,7 +9,7 @@ epoch of transport delay, which the coefficient mapping below includes.
 
 The datapath contains one 16 x 16 multiplier (two pipeline stages, rounded right shift of the
 product), one serial restoring divider (one quotient bit per cycle), and one 16-iteration CORDIC in
-vectoring mode. Per-channel loop state (499 bits) sits in a single-port RAM and the
+vectoring mode. Per-channel loop state (503 bits) sits in a single-port RAM and the
 configuration (288 bits) in a two-port RAM, both through the RAM wrappers. Only the loop mode, the
 seed request and ``status_o`` of each channel are flops.
 
@@ -60,8 +60,8 @@ prompt of a locked channel lies on the Q axis, so the L5 sums are turned by -90 
 (I' = Q, Q' = -I) before use. All sums are shifted right by the configured sum shift and saturated
 to +/-32767.
 
-A dump takes 100 cycles from the take to the post. A
-burst of 36 dumps in one sample is therefore posted 3,600 cycles after the first dump event, against
+A dump takes 102 cycles from the take to the post. A
+burst of 36 dumps in one sample is therefore posted 3,672 cycles after the first dump event, against
 a budget of 20,000 cycles.
 
 At the end of processing the result is committed only if the channel is still in loop mode, no
@@ -124,27 +124,30 @@ The code loop is a DLL aided by the carrier, second order when its integrator sh
 
 .. code-block:: text
 
-   acc  += c0 e + c3 f                    2^-16 FCW per update
-   freq += (acc >> 8) + c1 e + c4 f       2^-8 FCW
+   acc  += c0 e + c3 f                                2^-16 FCW per update
+   freq += (acc >> 8) + c1 e + c4 f                   2^-8 FCW
+   off  += round((c5 g + ri) / 2^s)                   2^-8 FCW, only when s is not zero
    carr_fcw = round((freq + c2 e + rc) / 2^8)
-   aid      = round((carr_fcw + ra) / 64)
-   off     += round(c5 g / 2^s)           2^-8 FCW, only when s is not zero
-   code_fcw = base + round((off + c6 aid + c5 g + rk) / 2^8)
+   code_fcw = base + round((off + c6 carr_fcw / 64 + c5 g + rk) / 2^8)
 
-``off`` starts at the code-rate offset taken at the seed. Every product is rounded to nearest before
-the sum.
+``off`` starts at the code-rate offset taken at the seed. The carrier terms are rounded to nearest
+at their own units before the sums. The code terms are held more finely. The integrator increment c5
+g carries up to 8 bits below ``off`` into its rounding, and the code sum is formed in 2^-14 FCW from
+``off`` together with its integrator remainder, the aid c6 carr_fcw / 64 formed exactly as two
+products, and c5 g.
 
-The three roundings use error feedback. Each of ``rc``, ``ra`` and ``rk`` holds the remainder that
+The three roundings use error feedback. Each of ``ri``, ``rc`` and ``rk`` holds the remainder that
 the same rounding left at the previous update of the channel (the rounded argument less the
-rounded value times its step, 2^8 or 64), and starts at zero at the seed. The mean of each rounded
-value over many updates is then exactly the mean of its argument.
+rounded value times its step), and starts at zero at the seed. The mean of each rounded value over
+many updates is then exactly the mean of its argument, so the increments of ``off`` have no dead
+zone and the code rate adds no bias of its own. Note that the integrator remainder also enters the
+code sum. Left out, it would be a rate error of up to half an LSB of ``off`` that no DLL error
+corrects while the early and late sums round to equal values.
 
 A first-order DLL turns any steady rate error into a steady delay error of the rate error divided
-by its gain. Half an LSB of code FCW, which is what the integer ``base`` or a seed from an integer
-FCW can leave, holds the code about 1.2e-3 chip behind at 1 Hz and 1 ms. The integrator is meant
-to remove such an error. Note that its increment is rounded without error feedback, so it stays
-zero while the magnitude of c5 g is below 2^(s-1), which at 1 Hz, 1 ms and s = 10 is a delay error of about
-4.6e-3 chip. A rate error of half an LSB is therefore not integrated, and the lag remains.
+by its gain. Half an LSB of code FCW, which is what the integer ``base`` or a seed from a rounded
+STEER FCW leaves, holds the code about 1.2e-3 chip behind at 1 Hz and 1 ms. The coefficient mapping
+therefore turns the integrator on by default, and a DLL with s = 0 keeps that lag.
 
 Configuration
 -------------
@@ -176,45 +179,62 @@ Configuration
    * - [31:24]
      - code lock threshold in dB-Hz
 
-Coefficients 0 to 6 hold a signed 16-bit mantissa in bits [15:0] and a right shift in bits [20:16],
-with bits [31:21] zero. The value is mantissa / 2^shift in the units of the table. Coefficient 7 is
-a plain 32-bit word.
+Coefficients 0 to 6 hold a signed 16-bit mantissa in bits [15:0], a right shift in bits [20:16]
+and a pre-long factor in bits [31:21]. The value is mantissa / 2^shift in the units of the table.
+The pre-long factor is described under coherent lengths. Coefficient 7 is a plain 32-bit word.
 
 .. list-table:: coefficients
    :header-rows: 1
-   :widths: 10 30 60
+   :widths: 10 26 40 24
 
    * - index
      - term
      - value
+     - pre-long factor of
    * - 0
      - c0, PLL into ``acc``
      - k0 2^48 / (N 2 pi 2^14)
+     - c0 e
    * - 1
      - c1, PLL into ``freq``
      - k1 2^40 / (N 2 pi 2^14)
+     - c1 e
    * - 2
      - c2, PLL proportional
      - k2 2^40 / (N 2 pi 2^14)
+     - c2 e
    * - 3
      - c3, FLL into ``acc``
      - j0 2^32 / N
+     - c3 f
    * - 4
      - c4, FLL into ``freq``
      - j1 2^24 / N
+     - c4 f
    * - 5
      - c5, DLL
      - k5 2^40 / (N 4 (1 - d/2) 2^15)
+     - c5 g
    * - 6
      - c6, carrier aiding
      - 2^14 f_chip / f_carrier
+     - c5 g into ``off``
    * - 7
      - base code FCW
      - round(2^32 f_chip / 40 MHz)
+     -
 
 N is the number of samples in an update interval (40,000 per millisecond of coherent length), and
 k0 to k5, j0 and j1 are the gains of the z-domain design in cycles (carrier) or chips (code) per
 update for an error of one cycle or chip.
+
+The finer code terms are taken from the products by smaller shifts. The shift of c6 must be at
+least 6, which holds for every signal, since c6 is at most 143. A DLL term whose shift falls short
+of its 6 extra bits is raised in the code sum instead, and the integrator keeps at most as many
+guard bits as the shift of c5 (8 at most). Short epochs, as in the top-level tests, give c5 such a
+small shift. The shift of every other product must cover the headroom of its pre-long factor,
+which the mapping's mantissas of at least 2^14 in magnitude leave with room to spare. Assertions
+check both.
 
 Coefficient mapping
 -------------------
@@ -250,49 +270,89 @@ Coherent lengths
 
 The coefficients are computed for the coherent length L after synchronization (``ctrl[7:5]``),
 with T = L ms and N = 40,000 L. Until that length is in effect the channel dumps every 1 ms, and the
-loop must then keep the same bandwidth in hertz at an update interval L times shorter. In terms of
-the FCW-scaled coefficients this leaves c2, c4 and c5 as they are and divides c1 and c3 by L and c0
-by L^2. While the long length has not been posted, the products are therefore scaled before the
-sums:
+loop must then keep the same bandwidth in hertz at an update interval L times shorter. With the
+same analog prototype this leaves c2, c4 and c5 as they are and divides c1 and c3 by L and c0 by
+L^2. The z-domain correction of the prototype frequency is smaller at 1 ms than at L ms, though,
+and the prototype alone realizes about half the programmed bandwidth before the long length (5.24
+Hz for a PLL programmed at 10 Hz for 20 ms). Each loop's prototype frequency at 1 ms is therefore
+raised by a ratio r (PLL), rf (FLL) and rd (DLL) that ``cph_loopcoef`` solves so that the z-domain
+loop of the quantized words realizes the programmed bandwidth. While the long length has not been
+posted, the products take these factors before the sums:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - product
      - factor before the long length
+     - n
      - factor after
    * - c0 e
-     - 1 / L^2
+     - r^3 / L^2
+     - 2
      - 1
-   * - c1 e, c3 f
-     - 1 / L
+   * - c1 e
+     - r^2 / L
      - 1
-   * - c2 e, c4 f, c5 g
      - 1
+   * - c2 e
+     - r
+     - 0
+     - 1
+   * - c3 f
+     - rf^2 / L
+     - 1
+     - 1
+   * - c4 f
+     - rf
+     - 0
+     - 1
+   * - c5 g
+     - rd
+     - 0
      - 1
    * - c5 g into ``off``
-     - 1 / L
+     - rd / L
      - 1
+     - 1
+
+A factor is held in bits [31:21] of its coefficient word (table above) as p, an unsigned number in
+2^-8 units, and applied as p 2^-8 / 2^(n k), where 2^k is the power of two in L (k = 1, 2, 2, 3
+and 4 for L = 2, 4, 5, 10 and 20). The power of two is added to the right shift of the product.
+The coefficient mantissa is multiplied by p through the shared multiplier while the PLL error is
+divided, and is first shifted down by the headroom of p (0 to 3 bits for p up to 256, 512, 1,024
+and 2,047), which the product shift gives back. A zero field stands for the bare 1 / L^n, applied
+as 26,214 or 20,972 times 2^-15 for the 0.8 or 0.64 of L = 5, 10 and 20. At the bandwidth limits
+below, p lies between 275 and 1,063, and the scaled 1 ms loops realize the programmed bandwidths
+within 0.2% (the PLL at 9.996 Hz for 10 Hz at 20 ms).
 
 The loops switch with the post that carries the long coherent length, because that post is the
 first to govern an interval of L ms. Before that post is formed, ``acc`` is multiplied by L, since
-it holds the frequency step per update and the update interval grows by L. The factors are
-constants for each L (2, 4, 5, 10 or 20). Their power of two is added to the right shift of the
-product, and the remaining 0.8 or 0.64 of L = 5, 10 and 20 scales the coefficient mantissa through
-the shared multiplier while the PLL error is divided, as 26,214 or 20,972 times 2^-15 rounded to 16
-bits. For a mantissa of at least 2^14 in magnitude, as ``cph_loopcoef`` encodes them, the gain is
-then within 7e-5 of the factor. The scaled loop at 1 ms is the same analog prototype as the
-programmed one, but the z-domain correction for the longer interval is not redone, so its realized
-bandwidth is lower (5.24 Hz for a PLL programmed at 10 Hz for 20 ms) and its frequency estimate is
-no noisier than that of the long loop it hands over to.
+it holds the frequency step per update and the update interval grows by L. The 1 ms dumps that
+are processed from that post up to the first dump at the long length leave the filters as they
+are (their errors enter as zero). Their errors are about the square root of L times noisier than
+the long gains assume, and a post formed from one of them would hold for L epochs, so the loop
+hands over the state of the 1 ms loop instead.
 
-The sums of the first dump at the long length are about L times those of a 1 ms dump, while the
-smoothed amplitude, quadrature and prompt power and the noise power of the C/N0 estimator still
-hold 1 ms values. Before that dump is used, A is therefore multiplied by L, B is set to A / 2 (which
-leaves the phase lock detector as it was), P is multiplied by L^2 and N by L, and the C/N0 block
-restarts. Without this the discriminator gains would stay L times (PLL) and L^2 times (DLL) too
-high until the smoothing caught up, which slips the carrier at 20 ms.
+The long length is posted only while phase lock is set. An L5 channel posts it apart from the
+secondary phase, once the lock has held without a break for 75 periods of 20 epochs (at least
+1.48 s), counted whenever the epoch count passes a multiple of 20. NH20 sync can come 20 dumps after
+the seed, and the lock detector declares a channel that was handed over in lock within a few dumps,
+while a single noisy dump before that can let the FLL step the frequency by more than 1 Hz. Such a
+step rings in the slow pole pair of the third-order loop (damping 0.22) for about a second, and an
+L5 channel that switched to 20 ms within that time swung by up to 0.26 cycle in its first long
+dumps. C/A bit sync needs 16 bit transitions, and its long length goes with the secondary phase
+that aligns the bit edges.
+
+The change lands on the epoch after the post of the long length, which need not be an L-epoch
+boundary, so the first dump at the long length spans between 1 and L epochs. Its sums are up to L
+times those of a 1 ms dump, while the smoothed amplitude, quadrature and prompt power and the noise
+power of the C/N0 estimator still hold 1 ms values. Before the first dump that spans more than one
+epoch is used, A is therefore multiplied by L, B is set to A / 2 (which leaves the phase lock
+detector as it was), P is multiplied by L^2 and N by L, and the C/N0 block restarts. Without this
+the discriminator gains would stay L times (PLL) and L^2 times (DLL) too high until the smoothing
+caught up, which slips the carrier at 20 ms. A first dump shorter than L epochs only sees its error
+scaled down for that one update.
 
 The z-domain design keeps its gain margins as long as BnT stays small. Firmware may program the
 following bandwidths, which are the limits that the loop testbench checks for gain margin and, at
@@ -327,17 +387,17 @@ long length takes over. Its error over intervals of different lengths is not res
 Seeding and mode changes
 ------------------------
 
-LOOPS with ``ctrl[0]`` set stores the configuration, puts the channel in loop mode, clears its status
-and requests a seed. The first committed dump then seeds the state instead of running the filters:
-``freq`` and ``off`` come from the ``*_next`` FCWs of the entry, which are the FCWs in effect from
-its epoch sample on, after any STEER applied there. ``off`` is the code FCW less the base in 2^-8
-units, less c6 times the carrier FCW / 64 without rounding the quotient (two products to 2^-14 code
-FCW, rounded once), because the error-fed ``aid`` of the following updates averages to that value.
-``acc`` starts at zero. The amplitude starts at
-the CORDIC magnitude of the prompt and the quadrature at half of it, so a channel handed over in lock
-is declared locked within a few dumps. The seed post repeats the ``*_next`` FCWs exactly and sets the
-coherent length to one epoch while synchronization is pending. For an L5 channel with ``ctrl[4]``
-set it also sets the secondary index to 0.
+LOOPS with ``ctrl[0]`` set stores the configuration, puts the channel in loop mode, clears its
+status and requests a seed. The first committed dump then seeds the state instead of running the
+filters: ``freq`` and ``off`` come from the ``*_next`` FCWs of the entry, which are the FCWs in
+effect from its epoch sample on, after any STEER applied there. ``off`` is the code FCW less the
+base in 2^-8 units, less c6 times the carrier FCW / 64 without rounding the quotient (two products
+to 2^-14 code FCW, rounded once), which is the aid that the following updates add to the code sum.
+``acc`` starts at zero. The amplitude starts at the CORDIC magnitude of the prompt and the
+quadrature at half of it, so a channel handed over in lock is declared locked within a few dumps.
+The seed post repeats the ``*_next`` FCWs exactly and sets the coherent length to one epoch while
+synchronization is pending. For an L5 channel with ``ctrl[4]`` set it also sets the secondary index
+to 0.
 
 LOOPS with ``ctrl[0]`` clear leaves loop mode in the same cycle and clears the status. A dump of that
 channel that is in process or queued is discarded, and so is a dump whose processing meets a new
@@ -348,9 +408,16 @@ C/N0 and lock
 
 C/N0 uses the moment (signal-to-noise variance) estimator over blocks of 2^n dumps: the signal power
 is the square of the mean of \|I\| and the noise power N is the mean of I^2 + Q^2 less the signal
-power. The status reports 10 log10(signal / (N T)) in dB-Hz with 8 fractional bits, computed from
-base-2 logarithms with a 16-entry mantissa correction (error below 0.04 dB). N also corrects the DLL
-normalization.
+power. The status reports 10 log10(signal / (N T)) in dB-Hz with 8 fractional bits. The block sum of
+I^2 + Q^2 is kept exactly and its mean rounded. The mean of \|I\| keeps 8 fractional bits, and
+its square is formed as the integer part squared plus twice the cross term, through the shared
+multiplier. The logarithms are base 2 with 10 fractional bits and a 64-entry mantissa correction
+(error below 0.004 octave), and their difference is rounded once to 8 fractional bits. The reported
+value is then within 0.03 dB of the estimator evaluated in floating point on the same scaled sums.
+Note that at high C/N0 and long lengths the noise is a small difference of two large powers (at 50
+dB-Hz and 20 ms, N is 1/2,000 of the mean of I^2 + Q^2), so the mean of \|I\| rounded to a whole
+LSB would read 0.3 to 0.6 dB low. A dump enters a block only if it spans the length in effect, one
+epoch before the long length and L epochs after it. N also corrects the DLL normalization.
 
 Phase lock is set when A > 2B and cleared when A < B. The FLL is released while phase lock is set,
 unless ``ctrl[3]`` keeps it. Code lock is set while the integer part of C/N0 is at or above
@@ -374,7 +441,8 @@ L5 secondary sync writes, for each 1 ms dump with a known index j, the prompt si
 into bit j of a 20-bit window. After 20 such dumps the window equals the NH20 code turned by the
 unknown offset, possibly inverted by the carrier ambiguity, and is compared with all 20 rotations and
 their inverses. A full match gives the offset and the pilot polarity. The loops post the secondary
-phase that aligns the wipe-off at the next dump epoch and the coherent length from ``ctrl[7:5]``. The
+phase that aligns the wipe-off at the next dump epoch, and the coherent length from ``ctrl[7:5]``
+in a later post (see coherent lengths). The
 NH20 autocorrelation sidelobes are at most 4 of 20, so a false match needs eight sign errors in one
 window. The NH20 code is held as a constant because it is the same for every L5 satellite. NH10 on
 I5 follows from the same index, as OPEN loads it repeated twice.
@@ -425,7 +493,7 @@ generator that every run seeds, so no result depends on the order of the tests.
 The model scaling follows the real correlator for 4-bit samples with an AGC noise level of 2 LSB.
 Each product of the 3-bit sin/cos has |(2, 1)|^2 = 5, so the noise of a 1 ms sum is
 sqrt(5 x 40,000 x 4.05) = 900 LSB per component, and the prompt amplitude for a C/N0 is
-900 sqrt(2 C/N0 T), which is 2,271 at 35 dB-Hz and 12,770 at 50 dB-Hz. C/N0 here is that of the
+900 sqrt(2 C/N0 T), which is 2,263 at 35 dB-Hz and 12,728 at 50 dB-Hz. C/N0 here is that of the
 tracked component after correlation.
 
 Theory is taken from Kaplan and Hegarty, Understanding GPS: Principles and Applications, second
@@ -454,42 +522,42 @@ The PLL jitter is taken about each channel's mean, and the DLL jitter about the 
      - 0.01488
      - 0.01607
      - 0
-     - 34.97
+     - 34.98
    * - 38
      - 2.705
      - 2.902
      - 0.00975
      - 0.01022
      - 0
-     - 37.84
+     - 37.86
    * - 41
      - 2.042
      - 2.017
-     - 0.00632
+     - 0.00631
      - 0.00678
      - 0
-     - 40.86
+     - 40.89
    * - 44
      - 1.354
      - 1.414
-     - 0.00533
+     - 0.00532
      - 0.00464
      - 0
-     - 43.88
+     - 43.91
    * - 47
      - 0.973
      - 0.996
-     - 0.00303
+     - 0.00302
      - 0.00322
      - 0
-     - 46.85
+     - 46.90
    * - 50
      - 0.693
      - 0.703
-     - 0.00233
+     - 0.00232
      - 0.00226
      - 0
-     - 49.94
+     - 50.01
 
 .. list-table:: L5, pure PLL on the pilot prompt
    :header-rows: 1
@@ -504,57 +572,57 @@ The PLL jitter is taken about each channel's mean, and the DLL jitter about the 
    * - 35
      - 3.885
      - 3.946
-     - 0.01460
+     - 0.01458
      - 0.01607
      - 0
-     - 34.97
+     - 34.98
    * - 38
      - 2.724
      - 2.794
      - 0.00962
      - 0.01022
      - 0
-     - 37.89
+     - 37.91
    * - 41
      - 2.031
      - 1.978
-     - 0.00623
+     - 0.00622
      - 0.00678
      - 0
-     - 40.87
+     - 40.88
    * - 44
      - 1.415
      - 1.400
-     - 0.00449
+     - 0.00448
      - 0.00464
      - 0
-     - 43.96
+     - 44.00
    * - 47
      - 1.006
      - 0.991
-     - 0.00309
+     - 0.00308
      - 0.00322
      - 0
-     - 46.87
+     - 46.92
    * - 50
      - 0.708
      - 0.702
      - 0.00225
      - 0.00226
      - 0
-     - 49.86
+     - 49.92
 
 Coherent lengths are tested at 40 dB-Hz with the bandwidth limits of the length (Bn T of 0.2, 0.1
 and 0.05, DLL integrator shift 4). Every channel must dump every epoch up to the post that carries
 the long length, then every L epochs on the bit edges (C/A) or on the NH20 period (L5), with at least
 200 full-length dumps, no half-cycle slip, phase and code lock, a code error below half a chip and
-the configured length posted. The jitter at the long length is compared with theory at the
-programmed bandwidth. L5 reaches NH20 sync about 20 dumps after the seed, while the frequency
-integrator still holds the start-up noise of the 1 ms loop, so its jitter is taken after the first
-100 full-length dumps. The jitter at 1 ms before the change is compared with theory at the bandwidth
-that the z-domain model gives for the scaled words (``presync_gains()`` and ``realized()``). The
-PLL jitter is taken about each channel's mean, and the theory is reduced by the share of the
-variance that such a mean removes over the window. The limit is 15% of theory throughout.
+the configured length posted. The jitter at the long length is taken over every dump at that
+length from the first, and is compared with theory at the programmed bandwidth. The C/A jitter at
+1 ms before the change (from dump 100 on) is compared with theory at the programmed bandwidth too.
+The L5 tests run 3,700 and 5,700 epochs, so that 200 long dumps follow the lock wait, and report
+the 1 ms jitter over the last 1,000 dumps before the change without a limit. The PLL jitter is
+taken about each channel's mean, and the theory is reduced by the share of the variance that such
+a mean removes over the window. The limit is 15% of theory throughout.
 
 .. list-table:: coherent lengths at 40 dB-Hz
    :header-rows: 1
@@ -567,88 +635,146 @@ variance that such a mean removes over the window. The limit is 15% of theory th
      - theory
    * - C/A 20 ms (PLL 10 Hz, DLL 2.5 Hz)
      - 36
-     - 1.947
+     - 1.844
      - 1.804
-     - 0.01221
+     - 0.01160
      - 0.01124
    * - C/A 5 ms (PLL 40 Hz, DLL 10 Hz)
      - 36
-     - 3.695
+     - 3.696
      - 3.628
-     - 0.02237
+     - 0.02228
      - 0.02280
    * - L5 10 ms (PLL 20 Hz, DLL 5 Hz)
      - 8
-     - 2.500
-     - 2.531
-     - 0.01655
+     - 2.513
+     - 2.547
+     - 0.01728
      - 0.01597
    * - L5 20 ms (PLL 10 Hz, DLL 2.5 Hz)
      - 8
-     - 1.770
-     - 1.788
-     - 0.01082
+     - 1.949
+     - 1.801
+     - 0.01117
      - 0.01124
 
-.. list-table:: 1 ms before the change, C/A
+.. list-table:: 1 ms before the change
    :header-rows: 1
 
    * - test
-     - realized PLL, DLL (Hz)
+     - z-domain PLL, DLL (Hz)
      - PLL (deg)
      - theory
      - DLL (chip)
      - theory
    * - C/A 20 ms
-     - 5.24, 1.98
-     - 1.165
-     - 1.166
-     - 0.01134
-     - 0.01091
+     - 10.00, 2.50
+     - 1.741
+     - 1.749
+     - 0.01292
+     - 0.01225
    * - C/A 5 ms
-     - 22.75, 8.21
-     - 2.786
-     - 2.739
-     - 0.02157
-     - 0.02219
+     - 39.99, 10.00
+     - 3.718
+     - 3.668
+     - 0.02366
+     - 0.02449
+   * - L5 10 ms (no limit)
+     - 20.01, 5.00
+     - 2.468
+     - 2.529
+     - 0.01815
+     - 0.01732
+   * - L5 20 ms (no limit)
+     - 10.00, 2.50
+     - 2.780
+     - 1.763
+     - 0.01218
+     - 0.01225
 
-L5 leaves the 1 ms dumps within about 25 epochs, too few to measure the jitter of the 1 ms loop.
+In the L5 20 ms test one channel in eight still rings from an FLL step at its start in the last
+second before the change (6.3 degrees against about 1.6 for the others), and the 1 ms PLL jitter
+over that window is 58% above theory. The jitter at the long length stays within the limit.
 
 The rounding test runs one noise-free C/A channel at 50 dB-Hz with the 1 ms loops and the default
 integrator shift for 9,000 dumps, at two Doppler values whose code FCW lies 1/32 and 1/2 LSB above
 an integer. The handover FCWs are those of a STEER, rounded to nearest from the Doppler. Over dumps
 4,000 to 9,000 the mean code error must stay below 1e-5 chip and the carrier phase must drift by
-less than one LSB of ``freq`` (3.6e-5 cycle/s).
+less than one LSB of ``freq`` (3.6e-5 cycle/s). The floating-point test runs the same two points
+and closes a floating-point model of the loops, written from this document, around a model of the
+testbench correlator with the same integer sums. The model rounds no product, quotient or estimate
+and posts whole FCWs with error feedback, as the correlator takes them. The mean code error of the
+loops must lie within 5e-6 chip of that of the model.
 
-.. list-table:: rounding test
+.. list-table:: rounding and floating-point tests
    :header-rows: 1
 
    * - code FCW fraction
      - Doppler (Hz)
      - handover error, carrier / code (LSB)
      - mean code error (chip)
+     - floating-point loop (chip)
      - phase drift (cycle/s)
    * - 1/32
      - 1153.643
      - +0.483 / -0.031
-     - +1.158e-4
-     - +6.5e-7
+     - +3.153e-5
+     - +3.165e-5
+     - +5.1e-7
    * - 1/2
      - 873.519
      - -0.392 / -0.500
-     - +1.535e-3
-     - -1.24e-6
+     - +3.504e-5
+     - +3.497e-5
+     - -1.06e-6
 
-The rounding test fails and is marked as an expected failure. The integrator's increment
-round(c5 g / 2^s) is zero while the delay error is below about 6e-3 chip, so the noise-free DLL keeps
-its first-order lag. Error feedback on that rounding brings the means to 2.1e-5 and 2.6e-5 chip in a
-bit-level model with the integer sums of the testbench, where one LSB of E - L is 7.8e-5 chip, so
-the 1e-5 chip figure also needs finer sums.
+The loops add at most 1.2e-7 chip to the floating-point loop, but the rounding test still fails
+and is marked as an expected failure. The remaining error comes from the integer sums. Near zero
+delay the early and late sums (about 6,364 LSB each) round to the same integers over a band of up
+to 1 / (2 A) chip on either side, 3.9e-5 chip for the prompt amplitude A of 12,728 LSB at 50 dB-Hz.
+The DLL error is zero in that band, and the noise-free loop comes to rest at the edge it approached
+from. The 1e-5 chip figure therefore needs finer sums from the correlator. Noise of 900 LSB per
+sum dithers the rounding, so the band concerns the noise-free case.
+
+The C/N0 test runs 36 C/A channels in four groups at 50, 45, 40 and 35 dB-Hz, at 1 ms (2,000 dumps,
+blocks of 128) and with bit sync at 10 and 20 ms (PLL, FLL and DLL at Bn T 0.1, 0.05 and 0.025,
+blocks of 32). For every complete block the reported C/N0 must lie within 0.1 dB of the estimator
+evaluated in floating point on the same scaled prompt sums. The mean over the blocks at the length
+(from dump 500 on at 1 ms) must lie within 1 dB of the true C/N0 of each group.
+
+.. list-table:: C/N0 test
+   :header-rows: 1
+
+   * - length
+     - largest difference from the model (dB)
+     - 50 dB-Hz
+     - 45 dB-Hz
+     - 40 dB-Hz
+     - 35 dB-Hz
+   * - 1 ms
+     - 0.021
+     - 49.97
+     - 44.96
+     - 39.82
+     - 34.92
+   * - 10 ms
+     - 0.026
+     - 49.55
+     - 44.61
+     - 39.51
+     - 34.46
+   * - 20 ms
+     - 0.027
+     - 49.68
+     - 44.65
+     - 39.63
+     - 34.59
 
 The stability test computes the gain margins of G(z) from the quantized words at the limits (PLL
 Bn T 0.2, FLL 0.1, DLL 0.05 with shift 4) for every coherent length, and for the scaled 1 ms loop that
 precedes each long length, after checking that the noise bandwidth of G(z) is the programmed one
-within 0.5%. The FLL and DLL have no stated margin and are checked for stability only.
+within 0.5% and that of the scaled 1 ms loop within 10%. The FLL and DLL have no stated margin and
+are checked for stability only.
 
 .. list-table:: stable range of the loop gain, times nominal
    :header-rows: 1
@@ -659,20 +785,20 @@ within 0.5%. The FLL and DLL have no stated margin and are checked for stability
      - 1 ms loop before 20 ms
    * - PLL
      - 0.3718 to 2.439
-     - 0.3743 to 5.09
-     - 0.3782 to 52.8
+     - 0.3737 to 3.82
+     - 0.3784 to 28.3
    * - FLL
      - 0 to 4.22
-     - 0 to 9.02
-     - 0 to 95.2
+     - 0 to 7.35
+     - 0 to 63.3
    * - DLL
      - 0 to 8.01
-     - 0 to 16.8
-     - 0 to 174
+     - 0 to 14.0
+     - 0 to 122
 
 At Bn T 0.3 (15 Hz at 20 ms) the PLL is stable from 0.3714 to 1.9726 times its nominal gain.
 
-A burst of 36 dumps is posted within 3,600 cycles. The other tests cover FLL pull-in from a 60 Hz
+A burst of 36 dumps is posted within 3,672 cycles. The other tests cover FLL pull-in from a 60 Hz
 Doppler error, C/A bit sync against the true bit edges of all 36 channels, L5 NH20 sync from each of
 the 20 starting phases, the pilot polarity (``sec_sync`` and ``pilot_inv`` of 8 channels synchronized
 from both carrier polarities, 16 of 16 correct), seeding from ``*_next`` after a STEER and LOOPS before

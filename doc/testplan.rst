@@ -169,14 +169,23 @@ Scenarios
    * - A channel with bit sync changes to a 20 ms coherent length, dumps on the bit edges and keeps lock
      - ``loop::test_coherent_ca_20ms``, ``loop::test_coherent_ca_5ms``, ``track::test_long_coherent_ca``
      -
-   * - An L5 channel with NH20 sync changes to 10 ms and 20 ms
+   * - An L5 channel with NH20 sync changes to 10 ms and 20 ms after phase lock has held, with the jitter of the programmed loop from the first long dump
      - ``loop::test_coherent_l5_10ms``, ``loop::test_coherent_l5_20ms``
+     -
+   * - The 1 ms loop before the long length realizes the programmed bandwidths
+     - ``loop::test_stability_limits``, ``loop::test_coherent_ca_20ms``, ``loop::test_coherent_ca_5ms``
      -
    * - NH20 sync from both carrier polarities reports ``pilot_inv``
      - ``loop::test_pilot_polarity``
      -
    * - The loops hold no code bias at a code FCW between two values (known failure)
      - ``loop::test_rounding_bias``
+     -
+   * - The noise-free code error equals that of a floating-point loop on the same integer sums
+     - ``loop::test_code_bias_float``
+     -
+   * - C/N0 at 1, 10 and 20 ms agrees with the estimator's model on the same sums and with the truth
+     - ``loop::test_cn0_estimator``
      -
    * - Loop gain margins at the stated bandwidth limits
      - ``loop::test_stability_limits``

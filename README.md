@@ -76,9 +76,11 @@ is listed under known issues, including a gate-level test with no recorded pass.
 |---|---|---|---|
 | TIC record set in memory | 37 records within 500 cycles of the TIC strobe | 318 cycles | `make test`, `dv/top` test_tic_all_channels |
 | PLL phase jitter, 35 to 50 dB-Hz (PLL 15 Hz, 1 ms) | within 15% of theory | within 6.8% for C/A and L5, no cycle slip | `make test`, `dv/unit/loop` test_jitter_ca, test_jitter_l5 |
-| DLL code jitter, 35 to 50 dB-Hz (DLL 1 Hz, 1 chip) | within 15% of theory | within 14.9% (C/A at 44 dB-Hz), all other points within 9.1% | same tests |
-| 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,600 cycles | `make test`, `dv/unit/loop` test_jitter_ca |
-| coherent lengths of 5 and 20 ms (C/A) and 10 and 20 ms (L5) at 40 dB-Hz | lock held without a slip over 200 long dumps | no slip, jitter within 8.7% of theory at the programmed bandwidth; 20 ms C/A also closed-loop at the top level | `make test`, `dv/unit/loop` test_coherent_*, `dv/track` test_long_coherent_ca |
+| DLL code jitter, 35 to 50 dB-Hz (DLL 1 Hz, 1 chip) | within 15% of theory | within 14.7% (C/A at 44 dB-Hz), all other points within 9.2% | same tests |
+| 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,672 cycles | `make test`, `dv/unit/loop` test_jitter_ca |
+| coherent lengths of 5 and 20 ms (C/A) and 10 and 20 ms (L5) at 40 dB-Hz | lock held without a slip over 200 long dumps | no slip, jitter from the first long dump within 8.2% of theory at the programmed bandwidth, C/A at 1 ms before the change within 5.5%; 20 ms C/A also closed-loop at the top level | `make test`, `dv/unit/loop` test_coherent_*, `dv/track` test_long_coherent_ca |
+| noise-free code error of the loops against a floating-point loop on the same integer sums | within 5e-6 chip | 1.2e-7 chip at both handover points | `make test`, `dv/unit/loop` test_code_bias_float |
+| C/N0 estimate, 35 to 50 dB-Hz at 1, 10 and 20 ms | within 0.1 dB of the estimator on the same sums, within 1 dB of the truth | within 0.027 dB of the estimator, block means within 0.54 dB of the truth | `make test`, `dv/unit/loop` test_cn0_estimator |
 | search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
 | detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
@@ -95,12 +97,12 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 
 | C/N0 (dB-Hz) | C/A PLL (deg) | C/A DLL (chip) | L5 PLL (deg) | L5 DLL (chip) |
 |---|---|---|---|---|
-| 35 | 4.123 / 4.247 | 0.01488 / 0.01607 | 3.885 / 3.946 | 0.01460 / 0.01607 |
+| 35 | 4.123 / 4.247 | 0.01488 / 0.01607 | 3.885 / 3.946 | 0.01458 / 0.01607 |
 | 38 | 2.705 / 2.902 | 0.00975 / 0.01022 | 2.724 / 2.794 | 0.00962 / 0.01022 |
-| 41 | 2.042 / 2.017 | 0.00632 / 0.00678 | 2.031 / 1.978 | 0.00623 / 0.00678 |
-| 44 | 1.354 / 1.414 | 0.00533 / 0.00464 | 1.415 / 1.400 | 0.00449 / 0.00464 |
-| 47 | 0.973 / 0.996 | 0.00303 / 0.00322 | 1.006 / 0.991 | 0.00309 / 0.00322 |
-| 50 | 0.693 / 0.703 | 0.00233 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
+| 41 | 2.042 / 2.017 | 0.00631 / 0.00678 | 2.031 / 1.978 | 0.00622 / 0.00678 |
+| 44 | 1.354 / 1.414 | 0.00532 / 0.00464 | 1.415 / 1.400 | 0.00448 / 0.00464 |
+| 47 | 0.973 / 0.996 | 0.00302 / 0.00322 | 1.006 / 0.991 | 0.00308 / 0.00322 |
+| 50 | 0.693 / 0.703 | 0.00232 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
 
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
@@ -134,10 +136,9 @@ delays of 30% of the period (maximum) and 2% (minimum) on every port.
 | `cph_code` and `cph_fe` were laid out before the 30 ps hold margin was added to `syn/config.mk` | both passed hold without it; `cph_acq` needed it and was laid out again with it |
 | `cph_corr` holds its per-slot state and mailbox in flops, about 98,600 cells per engine and half of the block | each array stays under the 4,096-bit flop limit, but state that is read one slot per cycle belongs in a register file (the platform's 1R1W `fakeregfile` macros), which would cut the engine by more than half; not changed in this release |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
-| `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 1.16e-4 chip (1/32 LSB point) and 1.54e-3 chip (1/2 LSB point) against 1e-5; the DLL integrator's increment round(c5 g / 2^s) is zero for delay errors below about 6e-3 chip, so it needs error feedback, and the integer sums of the model then still leave about 2e-5 chip |
-| C/N0 at coherent lengths of 10 and 20 ms reads 0.3 to 0.4 dB below a model of the estimator on the same sums | seen in the loop testbench, not checked by a test |
-| L5 reaches NH20 sync about 20 dumps after the seed, before the narrow 1 ms loop has removed the FLL's start-up error, so the first long dumps swing up to 0.13 cycle | no slip; the long-length jitter of L5 is measured after the first 100 long dumps |
-| Before the long coherent length the loop runs at a realized bandwidth below the programmed one (5.24 Hz for 10 Hz at 20 ms) | the scaled coefficients keep the analog prototype but not the z-domain correction of the long interval |
+| `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
+| L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
+| The `cph_loop` synthesis figures predate the pre-long factors, the finer code sum and the C/N0 changes | not synthesized again; the loop state grew from 499 to 503 bits, which still fits the same RAM macros |
 | `RING_RD` is not cleared when the ring is enabled, and the ring-error status bit is set by the first error response only | the specification does not say what enabling does to `RING_RD`; the record-path proof's firmware model clears it first. The status behaviour was seen in the RTL and not tested |
 | `RING_RD` written every second cycle holds off the decision on records outside a TIC set | the progress bound of the record-path proof holds for writes at most every third cycle |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
