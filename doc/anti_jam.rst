@@ -643,3 +643,62 @@ frame. The notch output is the exception: section 2 writes back as late as ``a +
 ``f - 15``, processed in frame ``f - 2``) stable from ``a + 2``. Each unit's window statistics change
 only while it processes a window's last frame, and settle before cycle ``a + 24``, where the register
 block latches them.
+
+Targets
+-------
+
+The C/N0 loss is measured on a C/A signal (L1) or an L5 signal at 45 dB-Hz, from the prompt
+correlation of the block's 4-bit output with the true code and carrier over at least 200 dumps of
+1 ms, against the same signal and noise with no interference through the block with every mitigation
+off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - case
+     - target
+     - measured by
+   * - latency
+     - exactly ``LATENCY`` samples in every mode, through mode changes and commits, and the output
+       strobe spacing equal to the input's
+     - ``aj-top::test_latency_every_mode``, ``aj-top::test_mode_changes_mid_stream``,
+       ``aj-top::test_commit_at_strobe_edge``, ``aj-top::test_strobe_spacing``
+   * - no interference, every mitigation on
+     - at most 0.2 dB loss; no section engaged and at most 1e-4 of samples blanked on noise at the
+       default settings
+     - ``aj-targets::test_no_interference``
+   * - one CW interferer, J/N 20 to 50 dB, 0.5 to 18 MHz from the band center
+     - at most 1.5 dB loss once engaged; with the mitigation off the loss matches
+       ``10 log10(1 + (J/N)(fs/Rc) sinc^2(fJ/Rc))`` within 1 dB, and is at least 10 dB wherever that
+       formula gives more than 11 dB
+     - ``aj-targets::test_one_cw``, ``aj-targets::test_one_cw_mitigation_off``
+   * - three CW interferers in one band, J/N 40 dB each, at least 1 MHz apart
+     - at most 2.5 dB loss
+     - ``aj-targets::test_three_cw``
+   * - CW switched on at J/N 50 dB, blanker on
+     - engaged, and the power after the notches and before the gain within 1 dB of the
+       interference-free level at the same point, within 10,000 samples
+     - ``aj-targets::test_cw_switch_on``
+   * - CW swept at 1 MHz per ms over 10 MHz, J/N 40 dB
+     - at most 3 dB loss while it sweeps
+     - ``aj-targets::test_swept_cw``
+   * - pulse pairs on L5 (Gaussian, 3.5 us wide, 12 us apart, 7,200 pairs per second), peak J/N 30 to
+       60 dB
+     - loss at most 0.5 dB above ``10 log10(1 / (1 - duty))`` and at most 1.5 dB at the default
+       settings; the blanked count within the bound that the model computes from the pulse envelope,
+       threshold, ``pre`` and ``post``; every pulse counted exactly once
+     - ``aj-targets::test_pulse_pairs``
+   * - CW at J/N 40 dB on L5 together with the pulse pairs at peak J/N 60 dB
+     - at most 2.5 dB loss, and the notch stays engaged through every blank
+     - ``aj-targets::test_cw_and_pulses``
+   * - notch shift
+     - the code-phase and carrier-phase change that the engine measures when a section engages (C/A
+       at 0.5 and 2 MHz, L5 at 1 MHz, 1-chip spacing) matches the specification's prediction within
+       10% or 1 ns, whichever is larger
+     - ``aj-system::test_notch_shift``, ``aj-targets::test_notch_shift_model``
+
+The long runs of the C/N0 targets use the reference model. The first 20,000 samples of every case also
+run on the RTL, and every output sample is matched with the model (``aj-targets::test_rtl_matches_model``).
+Test names are ``folder::test``, where the folder is ``dv/aj/top`` (``aj-top``), ``dv/aj/targets``
+(``aj-targets``) or ``dv/aj/system`` (``aj-system``).

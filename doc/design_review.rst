@@ -190,3 +190,46 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - medium
      - The long length waits for phase lock, on L5 until the lock has held for 75 periods of 20 epochs, and the 1 ms dumps between its post and the first long dump leave the filters as they are.
      - ``loop::test_coherent_l5_10ms``, ``loop::test_coherent_l5_20ms`` (jitter from the first long dump)
+
+Anti-jam front end
+------------------
+
+The plan of the anti-jam front end was reviewed in the same way before its design work, working
+ordinary operation, limits, errors, mode changes and the budgets. Test names follow the folders of
+``dv/aj``: ``aj-model`` (``dv/aj/model``), ``aj-top`` (``dv/aj/top``), ``aj-targets``
+(``dv/aj/targets``) and ``aj-system`` (``dv/aj/system``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AJ1
+     - A CW switched on at J/N 50 dB with the blanker on. Its envelope is about 360 times the floor, so every sample was blanked, the floor froze on the blanked samples and the output stayed zero with no notch adapting. The same at J/N 20 dB, with a fixed threshold and with clip blanking.
+     - high
+     - A run of over-threshold or clipped samples is bounded by ``max_run`` (1,024 by default). At the bound blanking ends, the floor is re-seeded from the envelope and ``CONTINUOUS`` is set. The floor resets to full scale.
+     - ``aj-targets::test_cw_switch_on`` (J/N 50 and 20 dB), ``aj-targets::test_long_run_bound`` (fixed threshold and clipping), ``aj-model::test_run_bound_and_continuous``, ``aj-model::test_adaptive_floor_reseeded_ends_a_steady_run``
+   * - AJ2
+     - C/A with a CW 0.5 MHz away and one section engaged at ``m`` = 6. The notch's group delay near the C/A spectrum peak moved the engine's code phase by about 64 ns and its carrier phase by about -12 degrees, and the shift changed at every engage, release and sweep, while the latency target still passed.
+     - high
+     - The specification gives the code-phase and carrier-phase shift from each engaged section's ``z0`` and ``r``. Engage and release latch ``z0`` with the index of the first output sample affected, and every statistics set carries its sample index. A target checks the measured shift against the prediction.
+     - ``aj-system::test_notch_shift``, ``aj-targets::test_notch_shift_model``, ``aj-model::test_engage_event_index``, ``aj-top::test_events``
+   * - AJ3
+     - L5 with a CW at J/N 40 dB notched and DME pulse pairs at 60 dB. A blanked sample fed to the sections as zero made each section release the whole CW after every blank, decaying over ``1 / (1 - r)`` samples (about 23 dB of C/N0 loss), and every burst pulled ``z0`` off the CW.
+     - high
+     - On a blanked sample each section takes its own prediction as input and holds its adaptation and powers, and the blank flag zeroes the sample at the block output. A target covers CW and pulses together.
+     - ``aj-targets::test_cw_and_pulses``, ``aj-model::test_blanked_samples_do_not_open_the_notch``
+   * - AJ4
+     - C/A with a CW at 0.5 MHz and J/N 50 dB. A 16-bit ``z0`` limited the notch depth through its rounding so that no pole setting reached 1.5 dB, and a 16-bit state stopped adapting near convergence. A read to write-back of nine cycles met the section's next read at nine-cycle strobes.
+     - medium
+     - ``z0`` enters the products with 18 bits and keeps 24 fractional bits of state, the recursion keeps fractional bits, and read to write-back is at most eight cycles.
+     - ``aj-targets::test_one_cw`` (J/N 50 dB at 0.5 to 18 MHz), ``aj-model::test_cw_notch_depth_from_zero_precision``, ``aj-top::test_strobe_spacing`` (nine-cycle strobes)
+   * - AJ5
+     - Three target checks could not tell good from bad hardware. The mitigation-off loss of at least 10 dB fails on correct hardware for a C/A CW at 18 MHz (3.4 dB by the formula). The switch-on power passed with no suppression because the gain loop holds the output level. The pulse allowance took its duty from the block's own count, so over-blanking passed, and noise at a pulse edge split it into several counted pulses.
+     - medium
+     - The mitigation-off loss is checked against the formula, with the 10 dB floor only where the formula exceeds 11 dB. The switch-on power is taken after the notches and before the gain. The blanked count is bounded from the pulse envelope, a 1.5 dB limit applies at the default settings, and the pulse count has a hold-off of 32 samples.
+     - ``aj-targets::test_one_cw_mitigation_off``, ``aj-targets::test_cw_switch_on``, ``aj-targets::test_pulse_pairs``, ``aj-model::test_pulse_holdoff``

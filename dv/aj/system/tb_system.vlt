@@ -1,0 +1,3 @@
+`verilator_config
+
+public_flat_rw -module "tb_system" -var "*"
