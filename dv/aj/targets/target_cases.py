@@ -8,9 +8,11 @@ import aj_signals as sg
 import aj_scene as sc
 from aj_scene import L1, L5
 
-# Firmware settings of the CW cases: the smallest step that still tracks the swept CW, and engage
-# ratios that let a section take one of three equal tones, which removes only a third of the power.
+# Firmware settings of the steady CW cases: the step with the least loss at 0.5 MHz, and engage ratios
+# that let a section take one of three equal tones, whose removal leaves two thirds of the power.
 CW_NOTCH = dict(m=6, mu_shift=14, engage_ratio=0x13, release_ratio=0x11)
+# a CW that switches on needs a larger step to engage within 10,000 samples
+SWITCH_NOTCH = dict(CW_NOTCH, mu_shift=12)
 CW_ONLY = dict(blank_en=0, clip_blank=0, **CW_NOTCH)
 
 PULSE_SEED = 21
@@ -77,13 +79,13 @@ OFF_CW = [Case("off_cw_" + tone_name(j, f), L1, sc.MITIGATION_OFF, ((j, f, 0),))
 
 THREE_CW = [Case("three_cw", L1, CW_ONLY, ((40, -2.5e6, 0), (40, 1.0e6, 0), (40, 4.0e6, 0)))]
 
-SWITCH_ON = [Case("switch_on_50db", L1, CW_NOTCH, ((50, 2e6, SWITCH_ON_SAMPLE),)),
-             Case("switch_on_20db", L1, CW_NOTCH, ((20, 2e6, SWITCH_ON_SAMPLE),))]
+SWITCH_ON = [Case("switch_on_50db", L1, SWITCH_NOTCH, ((50, 2e6, SWITCH_ON_SAMPLE),)),
+             Case("switch_on_20db", L1, SWITCH_NOTCH, ((20, 2e6, SWITCH_ON_SAMPLE),))]
 
 # runs longer than max_run in fixed-threshold mode and of clipped samples
-LONG_RUN = [Case("long_run_fixed", L1, dict(fixed_mode=1, fixed_threshold=1000, **CW_NOTCH),
+LONG_RUN = [Case("long_run_fixed", L1, dict(fixed_mode=1, fixed_threshold=1000, **SWITCH_NOTCH),
                  ((50, 2e6, SWITCH_ON_SAMPLE),)),
-            Case("long_run_clip", L1, CW_NOTCH, ((60, 2e6, SWITCH_ON_SAMPLE),))]
+            Case("long_run_clip", L1, SWITCH_NOTCH, ((60, 2e6, SWITCH_ON_SAMPLE),))]
 
 SWEPT = [Case("swept_cw", L1, CW_ONLY, sweep_jn_db=40)]
 
