@@ -31,6 +31,11 @@ L5_PRNS = (1, 2)
 DOPPLERS = (1250.0, -2750.0, 3250.0, -750.0)
 
 MITIGATION_OFF = dict(blank_en=0, clip_blank=0, notch_en=0)
+MATCH_FRAMES = 20000
+
+
+class ModelMismatch(Exception):
+    """aj_fast and aj_model.Block disagree, so no figure of the case can be trusted."""
 
 
 def noise(count, sigma, seed):
@@ -151,8 +156,11 @@ class Scene:
         return np.asarray(values), np.asarray(floors)
 
     def measure_reference(self):
-        cfg = band_config(**MITIGATION_OFF)
-        run = self.run(None, cfg)
+        adc_i, adc_q = self.interfered(None)
+        problems, _ = model_match(adc_i, adc_q, self.band, MITIGATION_OFF, am.RESET_GAIN, MATCH_FRAMES)
+        if problems:
+            raise ModelMismatch(f"reference run: compiled model against aj_model: {problems}")
+        run = aj_fast.run_band(adc_i, adc_q, band_config(**MITIGATION_OFF))
         self.reference, floors = self.snr(run.out_i, run.out_q)
         assert not floors.any()
         return run

@@ -22,10 +22,6 @@ SWITCH_ON_SAMPLE = 12000
 SWEEP = (-5e6, 5e6, 1e9)
 
 
-class ModelMismatch(Exception):
-    """aj_fast and aj_model.Block disagree, so no figure of the case can be trusted."""
-
-
 @dataclass
 class Case:
     """One target case: the band, its firmware settings and its interference."""
@@ -113,7 +109,7 @@ def run(scene, case, match_frames, zero_log=0):
     adc_i, adc_q = scene.interfered(case.interference(scene.count))
     problems, _ = sc.model_match(adc_i, adc_q, case.band, case.fields, am.RESET_GAIN, match_frames)
     if problems:
-        raise ModelMismatch(f"{case.name}: compiled model against aj_model: {problems}")
+        raise sc.ModelMismatch(f"{case.name}: compiled model against aj_model: {problems}")
     return aj_fast.run_band(adc_i, adc_q, case.cfg, am.RESET_GAIN, zero_log), adc_i, adc_q
 
 

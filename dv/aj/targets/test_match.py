@@ -2,16 +2,17 @@ import cocotb
 import numpy as np
 
 import aj_model as am
+import aj_scene as sc
 import target_cases as cases
 from aj_bench import REG, Bench, Command, check
 from aj_cases import band_writes
 
-MATCH_FRAMES = 20000
+MATCH_FRAMES = sc.MATCH_FRAMES
 SETUP_CYCLES = 40
 
 
 @cocotb.test()
-@cocotb.parametrize(name=[case.name for case in cases.ALL])
+@cocotb.parametrize(name=[cocotb.Param(value=case.name, name=case.name) for case in cases.ALL])
 async def test_rtl_matches_model(dut, name):
     """The first samples of a target case through the RTL, every output sample against the model."""
     case = cases.BY_NAME[name]

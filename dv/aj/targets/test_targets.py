@@ -8,7 +8,7 @@ import aj_scene as sc
 import aj_signals as sg
 from aj_scene import L1, L5
 
-MATCH_FRAMES = 20000
+MATCH_FRAMES = sc.MATCH_FRAMES
 SHORT_FRAMES = 120000
 QUIET_LOSS_DB = 0.2
 QUIET_BLANKED = 1e-4
@@ -140,7 +140,7 @@ def switch_runs(case):
     adc_i, adc_q = scene.interfered(case.interference(scene.count))
     problems, _ = sc.model_match(adc_i, adc_q, case.band, case.fields, am.RESET_GAIN, MATCH_FRAMES)
     if problems:
-        raise cases.ModelMismatch(f"{case.name}: compiled model against aj_model: {problems}")
+        raise sc.ModelMismatch(f"{case.name}: compiled model against aj_model: {problems}")
     quiet_i, quiet_q = scene.interfered(None)
     return aj_fast.run_band(adc_i, adc_q, case.cfg), aj_fast.run_band(quiet_i, quiet_q, case.cfg)
 
