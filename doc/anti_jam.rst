@@ -696,7 +696,8 @@ off.
      - the code-phase and carrier-phase change that the engine measures when a section engages (C/A
        at 0.5 and 2 MHz, L5 at 1 MHz, 1-chip spacing) matches the specification's prediction within
        10% or 1 ns, whichever is larger
-     - ``aj-system::test_notch_shift``, ``aj-targets::test_notch_shift_model``
+     - ``aj-system::test_notch_shift_500khz``, ``aj-system::test_notch_shift_2000khz``,
+       ``aj-targets::test_notch_shift_model``
 
 The long runs of the C/N0 targets use the reference model. The first 20,000 samples of every case also
 run on the RTL, and every output sample is matched with the model (``aj-targets::test_rtl_matches_model``).

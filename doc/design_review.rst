@@ -217,7 +217,7 @@ ordinary operation, limits, errors, mode changes and the budgets. Test names fol
      - C/A with a CW 0.5 MHz away and one section engaged at ``m`` = 6. The notch's group delay near the C/A spectrum peak moved the engine's code phase by about 64 ns and its carrier phase by about -12 degrees, and the shift changed at every engage, release and sweep, while the latency target still passed.
      - high
      - The specification gives the code-phase and carrier-phase shift from each engaged section's ``z0`` and ``r``. Engage and release latch ``z0`` with the index of the first output sample affected, and every statistics set carries its sample index. A target checks the measured shift against the prediction.
-     - ``aj-system::test_notch_shift``, ``aj-targets::test_notch_shift_model``, ``aj-model::test_engage_event_index``, ``aj-top::test_events``
+     - ``aj-system::test_notch_shift_500khz``, ``aj-system::test_notch_shift_2000khz``, ``aj-targets::test_notch_shift_model``, ``aj-model::test_engage_event_index``, ``aj-top::test_events``
    * - AJ3
      - L5 with a CW at J/N 40 dB notched and DME pulse pairs at 60 dB. A blanked sample fed to the sections as zero made each section release the whole CW after every blank, decaying over ``1 / (1 - r)`` samples (about 23 dB of C/N0 loss), and every burst pulled ``z0`` off the CW.
      - high
