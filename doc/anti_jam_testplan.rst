@@ -98,11 +98,13 @@ depend on its own code paths.
        ``max_run`` - 1 hits and sets ``CONTINUOUS``, the re-seeded floor ends an adaptive run, and hit
        runs 31 and 32 samples apart make one and two pulses
      - Pulse blanker
-   * - ``test_section_first_samples_by_hand``, ``test_zero_bound_by_hand``
-     - the zero, predictor, rounded predictor and prediction error of a section over its first five
-       samples by hand at ``m`` = 6 and ``mu_shift`` = 10, with the input turning from I to Q so that
-       the conjugate and the cross terms count, and the bound on ``z18`` just below and above
-       2^32 + 2^24 for both signs and on a blanked sample
+   * - ``test_section_first_samples_by_hand``, ``test_section_step_on_its_regressor_by_hand``,
+       ``test_zero_bound_by_hand``
+     - the zero, predictor, rounded predictor and prediction error of a section by hand at ``m`` = 6
+       and ``mu_shift`` = 10: over its first five samples, with the input turning from I to Q so that
+       the conjugate and the cross terms count and the error term setting the step, then over two
+       samples from a set state in which the regressor sets it, and the bound on ``z18`` just below
+       and above 2^32 + 2^24 for both signs and on a blanked sample
      - Notch cascade
    * - ``test_cw_notch_depth_from_zero_precision``
      - a noise-free tone at three offsets is notched by at least the depth that the 18-bit zero and
@@ -123,9 +125,15 @@ depend on its own code paths.
        zero stays within 1e-3 of the tone's ``e^(j 2 pi f / fs)`` (known failure at J/N 20 dB), and
        the notch output power is within 1 dB of the noise power
      - Notch cascade
-   * - ``test_noise_engages_no_section``, ``test_zero_stays_inside_bound_at_reset`` (known failure)
+   * - ``test_section_engages_only_behind_an_engaged_one``
+     - at the reset settings a CW at J/N 50 dB engages section 0 at frame 4,096 and section 1 no
+       earlier than ``min_dwell`` + 2 frames later, and with section 0 disabled section 1 engages at
+       frame 4,097
+     - Notch cascade
+   * - ``test_noise_engages_no_section``, ``test_zero_stays_inside_bound_at_reset``
      - at the reset settings 100,000 samples of noise alone engage no section, and ``|z0|`` of every
-       section stays at most 1 + 2^-7 on the noise and in the CW runs above
+       section stays at most 1 + 2^-7 on the noise and in the CW runs above (known failure in the CW
+       runs)
      - Notch cascade
    * - ``test_gain_loop_holds_target_fraction``, ``test_gain_loop_off_holds_code``
      - on noise the loop settles inside its 7/8 to 9/8 band around the target fraction, and holds its
@@ -233,10 +241,11 @@ Stream tests
      - every engage and release record read after it happens, ``STATE`` with it, and each record seen
      - Notch cascade, Registers
    * - ``aj::test_notch_at_reset_settings``
-     - at the reset settings a CW at J/N 50 dB on L1 and one at 35 dB on L2 over 4 LSB of noise engage
-       all three sections of their band at sample 4,096, and sections 1 and 2 adapt on the residual
-       noise, with their zeros outside the bound, until they release. L5 has noise alone. Outputs, the
-       statistics sets of 1,024-sample windows and every event record and ``STATE`` are bit-exact.
+     - at the reset settings over 4 LSB of noise, a CW at J/N 50 dB on L1 engages section 0 and,
+       ``min_dwell`` later, section 1, which releases again, and two CWs on L2 (40 dB at -18 MHz, 30 dB
+       at 5 MHz) are taken one per section. L5 has section 0 disabled, so section 1 takes its CW at
+       once. Outputs, the statistics sets of 1,024-sample windows and every event record and
+       ``STATE`` are bit-exact.
      - Notch cascade
 
 Random tests
@@ -289,13 +298,14 @@ Known issues
    * - test
      - issue
    * - model ``test_cw_zero_converges_at_reset`` at J/N 20 dB
-     - The gradient noise of ``mu_shift`` = 10 moves the zero of section 0 up to 5.4e-3 from the tone
+     - The gradient noise of ``mu_shift`` = 10 moves the zero of section 0 up to 5.1e-3 from the tone
        between samples 10,000 and 20,000, against 1e-3. The notch output is within 0.5 dB of the noise
        all the same.
-   * - model ``test_zero_stays_inside_bound_at_reset``
-     - On noise ``t`` is far below ``v``, so the normalized steps outrun the ``z >>> 10`` pull of the
-       bound and ``|z0|`` reaches 1.20 in 100,000 samples, past the pole's limit of 1 + 2^-6. In the CW
-       runs all three sections engage on the one tone at sample 4,096, and sections 1 and 2 then adapt
-       on the noise that section 0 leaves and reach 1.15 to 1.24. Until they release at ``min_dwell``
-       their output is unstable and the notch output rises to 49 dB above the noise for about 1,000
-       samples (J/N 50 dB at 0.5 MHz, 39 dB at J/N 35 dB at -18 MHz).
+   * - model ``test_zero_stays_inside_bound_at_reset`` in the CW runs
+     - Every section acquires the tone from ``z0`` = 0, and each zero overshoots to 1.04 to 1.06 for
+       about 50 samples, 700 to 1,400 samples in. Once section 0 engages, sections 1 and 2 adapt on
+       the noise that it leaves and reach 1.02 to 1.04 from time to time. Both are past the pole's
+       limit of about 1 + 2^-6. At J/N 50 dB section 1 also engages 4,098 samples after section 0,
+       because its input envelope still holds e^-4 of the tone that section 0 removed, and it stays
+       engaged for ``min_dwell`` samples with its zero at times up to 1.025. After section 0 engages,
+       the notch output stays within 1 dB of the noise in every 1,000-sample block.

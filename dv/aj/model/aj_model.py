@@ -252,6 +252,8 @@ class Band:
         self.line_entry = [(0, 0, 0)]
         self.line_decision = [(0, 0, 0)] * (DECISION_LAG - ENTRY_LAG)
         self.line_notch = [[(0, 0, 0)] for _ in range(NUM_SECTIONS)]
+        # engage state applied by the section before, which section 0 always sees set
+        self.line_prev_en = [[1]] + [[0] for _ in range(NUM_SECTIONS - 1)]
         self.line_quant = [(0, 0, 0)] * (QUANT_LAG - NOTCH_LAG - NUM_SECTIONS + 1)
         self.clear_stats()
 
@@ -372,7 +374,7 @@ class Band:
         self.acc.blanked += blanked
         return out
 
-    def stage_notch(self, k, samples, cfg, frame0, events, event_count):
+    def stage_notch(self, k, samples, cfg, frame0, events, event_count, prev_en=None):
         sec = self.sections[k]
         if not (cfg.notch_en >> k & 1):
             sec.clear()
@@ -390,7 +392,9 @@ class Band:
         lag = NOTCH_LAG + k
         out = []
         engaged = []
-        for j, (xi, xq, b) in enumerate(samples):
+        if prev_en is None:
+            prev_en = [1] * len(samples)
+        for j, ((xi, xq, b), behind) in enumerate(zip(samples, prev_en)):
             # filter
             ci = (zi + 128) >> 8
             ci = 131071 if ci > 131071 else -131072 if ci < -131072 else ci
@@ -432,6 +436,11 @@ class Band:
                 a = -t2i if t2i < 0 else t2i
                 c = -t2q if t2q < 0 else t2q
                 e = a + (c >> 1) if a >= c else c + (a >> 1)
+                a = -v1i if v1i < 0 else v1i
+                c = -v1q if v1q < 0 else v1q
+                error = (a + (c >> 1) if a >= c else c + (a >> 1)) >> 2
+                if error > e:
+                    e = error
                 s = 2 * (e.bit_length() - 1 if e else 0) + mu
                 half = 1 << (s - 1)
                 di = ((gi << 24) + half) >> s
@@ -453,7 +462,9 @@ class Band:
                 c = -vq if vq < 0 else vq
                 e = a + (c >> 1) if a >= c else c + (a >> 1)
                 aout += ((e << 12) - aout) >> pow_shift
-                if dwell >= min_dwell and not en and (ain << 4) > aout * engage_ratio:
+                if not en and not behind:
+                    dwell = 0
+                elif dwell >= min_dwell and not en and (ain << 4) > aout * engage_ratio:
                     en = 1
                     dwell = 0
                     event_count[k] += 1
@@ -528,11 +539,19 @@ class Band:
         fed = self.line_decision + self.stage_entry(fed[:count], cfg, frame0, continuous)
         self.line_decision = fed[count:]
         fed = self.stage_decision(fed, count, cfg)
+        behind = [1] * count
         engaged = []
         for k in range(NUM_SECTIONS):
             fed = self.line_notch[k] + fed
             self.line_notch[k] = fed[count:]
-            fed, en = self.stage_notch(k, fed[:count], cfg, frame0, events, event_count)
+            behind = self.line_prev_en[k] + behind
+            self.line_prev_en[k] = behind[count:]
+            applied = self.sections[k].en
+            fed, en = self.stage_notch(k, fed[:count], cfg, frame0, events, event_count, behind[:count])
+            if cfg.notch_en >> k & 1:
+                behind = ([applied] + en)[:count]
+            else:
+                behind = [1] * count
             engaged.append(en)
         fed = self.line_quant + fed
         self.line_quant = fed[count:]

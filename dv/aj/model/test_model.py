@@ -238,16 +238,34 @@ def test_section_first_samples_by_hand():
     assert states[0] == ((0, 0), (3200, 0), (0, 0), (800, 0))
     assert states[1] == ((0, 0), (3200, 0), (13, 0), (800, 0))
 
-    # g = 800 * 13, L = 3 and s = 16, so delta = 10400 << 8
-    assert states[2] == ((2662400, 0), (0, 3200), (13, 0), (0, 800))
+    # g = 800 * 13, and env(v1) >> 2 = 200 sets L = 7 and s = 24, so delta = 10400
+    assert states[2] == ((10400, 0), (0, 3200), (13, 0), (0, 800))
 
-    # p = 10400 * 13j, pred = 2j, v = 798j, rnd(p, 8) = 528j, t = 528 + (204272 >>> 6) = 3719;
+    # z18 = 41, p = 533j, pred = 0, rnd(p, 8) = 2j, t = 2 + (204798 >>> 6) = 3201;
     # g = 800j * conj(13) = 10400j
-    assert states[3] == ((2662400, 2662400), (0, 3719), (0, 13), (0, 798))
+    assert states[3] == ((10400, 10400), (0, 3201), (0, 13), (0, 800))
 
-    # t16 = 15j, p = (-156000, 156000), pred = (-2, 2), v = (2, 798), rnd(p, 8) = (-609, 609),
-    # t = (-609 + (609 >>> 6), 609 + (204191 >>> 6)); g = 798j * conj(13j) = 10374
-    assert states[4] == ((5318144, 2662400), (-600, 3799), (0, 15), (2, 798))
+    # z18 = (41, 41), t16 = 13j, p = (-533, 533), rnd(p, 8) = (-2, 2), t = (-2 + (2 >>> 6), 3201);
+    # g = 800j * conj(13j) = 10400
+    assert states[4] == ((20800, 10400), (-2, 3201), (0, 13), (0, 800))
+
+
+def test_section_step_on_its_regressor_by_hand():
+    # z0 = 0.5 and t = 800 (t16 units) on a steady 100 LSB input, so env(t2) = 800 sets L = 9
+    band = am.Band(0)
+    section = band.sections[0]
+    section.zi, section.ti, section.t2i, section.v1i = 1 << 23, 800 << 8, 800, 8
+    states = []
+    for _ in range(2):
+        out, _ = band.stage_notch(0, [(800, 0, 0)], am.BandConfig(), 0, [], [0, 0, 0])
+        states.append(section_state(section))
+
+    # p = 32768 * 800, pred = 400, v = 400, t = 102400 + (102400 >>> 6); g = 8 * 800, s = 28
+    assert states[0] == ((8389008, 0), (104000, 0), (800, 0), (400, 0))
+
+    # z18 = 32770, t16 = 406, p = 13304620, pred = 203, rnd(p, 8) = 51971,
+    # t = 51971 + (152829 >>> 6); g = 400 * 800 over 2^28
+    assert states[1] == ((8409008, 0), (54358, 0), (406, 0), (597, 0))
 
 
 @pytest.mark.parametrize("z18,blank,after", [
@@ -372,12 +390,12 @@ def run_at_reset(signal, trace_from):
         notch.extend(complex(i, q) / 8 for i, q, _ in samples)
         return quant(samples, cfg)
 
-    def notch_probe(k, samples, cfg, frame0, events, event_count):
+    def notch_probe(k, samples, cfg, frame0, events, event_count, prev_en):
         head = max(0, min(len(samples), trace_from - frame0))
-        out, engaged = section_stage(k, samples[:head], cfg, frame0, events, event_count)
+        out, engaged = section_stage(k, samples[:head], cfg, frame0, events, event_count, prev_en[:head])
         section = band.sections[k]
         for j in range(head, len(samples)):
-            one, en = section_stage(k, samples[j:j + 1], cfg, frame0 + j, events, event_count)
+            one, en = section_stage(k, samples[j:j + 1], cfg, frame0 + j, events, event_count, prev_en[j:j + 1])
             out += one
             engaged += en
             zeros[k].append(complex(section.zi, section.zq) / 2 ** 24)
@@ -415,11 +433,10 @@ def jammer_id(jammer):
 
 
 WEAK_JAMMER = pytest.mark.xfail(strict=True, reason="at J/N 20 dB the gradient noise of mu_shift 10 moves the "
-                                "zero up to 5.4e-3 from the tone, though the output stays within 1 dB of the noise")
-OUTSIDE_BOUND = pytest.mark.xfail(strict=True, reason="on noise, and in sections 1 and 2 once section 0 has "
-                                  "taken the tone, the regressor t is far below the prediction error, so the "
-                                  "normalized steps outrun the z >>> 10 pull of the bound and |z0| reaches 1.15 "
-                                  "to 1.24")
+                                "zero up to 5.1e-3 from the tone, though the output stays within 1 dB of the noise")
+OUTSIDE_BOUND = pytest.mark.xfail(strict=True, reason="every section acquires the tone from z0 = 0 and "
+                                  "overshoots to 1.04 to 1.06, and once section 0 engages, sections 1 and 2 "
+                                  "adapt on the noise it leaves and reach 1.02 to 1.04")
 
 
 @pytest.mark.parametrize("jammer", [pytest.param(j, marks=WEAK_JAMMER) if j[0] == 20 else j for j in JAMMERS],
@@ -436,6 +453,28 @@ def test_cw_notch_output_at_noise_level_at_reset(jammer):
     assert abs(excess) <= 1.0, excess
 
 
+def test_section_engages_only_behind_an_engaged_one():
+    count = 12000
+    min_dwell = am.BAND_FIELDS["min_dwell"][3]
+    signal = sig.cw(count, 50, 0.5e6, RESET_SIGMA, phase=1.0) + sig.thermal_noise(count, RESET_SIGMA, seed=34)
+    engages = {}
+    for notch_en in (7, 6):
+        model = Block(bands=(0,))
+        model.configure(0, notch_en=notch_en)
+        model.commit(1)
+        events = model.run(*complex_band0(signal)).events
+        engages[notch_en] = {k: [e.frame for e in events if e.section == k and e.engage] for k in range(3)}
+
+    # section 1 dwells from the sample after the one that engages section 0, one frame later
+    cascade = engages[7]
+    assert cascade[0][0] == min_dwell
+    assert cascade[1][0] >= cascade[0][0] + 1 + min_dwell + 1
+    assert not cascade[2] or cascade[2][0] >= cascade[1][0] + 1 + min_dwell + 1
+
+    # a disabled section 0 passes prev_en set, so section 1 takes the tone at once
+    assert engages[6][0] == [] and engages[6][1][0] == min_dwell + 1
+
+
 @lru_cache(maxsize=None)
 def noise_at_reset():
     result, _, zeros = run_at_reset(sig.thermal_noise(100000, RESET_SIGMA, seed=32), 0)
@@ -448,7 +487,7 @@ def test_noise_engages_no_section():
     assert not result.engaged.any()
 
 
-@pytest.mark.parametrize("jammer", [pytest.param(j, marks=OUTSIDE_BOUND) for j in [None] + JAMMERS], ids=jammer_id)
+@pytest.mark.parametrize("jammer", [None] + [pytest.param(j, marks=OUTSIDE_BOUND) for j in JAMMERS], ids=jammer_id)
 def test_zero_stays_inside_bound_at_reset(jammer):
     largest = noise_at_reset()[1] if jammer is None else cw_at_reset(*jammer)[3]
     assert largest <= RESET_BOUND, largest

@@ -514,29 +514,31 @@ async def test_events(dut):
 
 @cocotb.test()
 async def test_notch_at_reset_settings(dut):
-    """At the reset settings strong CWs engage all three sections, which release later; bit-exact."""
+    """At the reset settings each section engages only behind an engaged one, and a disabled one lets the next go."""
     bench = Bench(dut, seed=21)
     await bench.start()
     await bench.write(REG["STATS_WINDOW"], 10)
-    count = 12000
+    await bench.write(band_reg(2, "CTRL"), am.BAND_REG_RESETS[0x00] & ~(1 << 4))
+    await bench.write(REG["COMMIT"], 1 << 2)
+    count = 14000
     sigma = 4.0
     signals = [sig.cw(count, 50, 0.5e6, sigma, phase=1.0) + sig.thermal_noise(count, sigma, 31),
-               sig.cw(count, 35, -18e6, sigma, phase=2.0) + sig.thermal_noise(count, sigma, 33),
-               sig.thermal_noise(count, sigma, 32)]
+               sig.cw(count, 40, -18e6, sigma, phase=2.0) + sig.cw(count, 30, 5e6, sigma, phase=0.5)
+               + sig.thermal_noise(count, sigma, 33),
+               sig.cw(count, 35, 3e6, sigma, phase=3.0) + sig.thermal_noise(count, sigma, 32)]
     adc_i, adc_q = sig.adc_bands(signals)
     gaps = np.where(np.arange(count) % 4 == 0, 10, 9)
     start = bench.now() + 60
     planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start))
     problems = []
 
-    # the stimulus must engage every section of L1 and L2 and release sections 1 and 2
-    for band in (0, 1):
-        for section in range(3):
-            kinds = {e.engage for e in planned.events if (e.band, e.section) == (band, section)}
-            if kinds != ({True} if section == 0 else {True, False}):
-                problems.append(f"band {band} section {section}: engage and release {sorted(kinds)} in the stimulus")
-    if any(e.band == 2 for e in planned.events):
-        problems.append("noise alone engages a section of L5 in the stimulus")
+    # L1: section 1 engages min_dwell after section 0 and releases later; L2: two tones, one per
+    # section; L5 with section 0 disabled: section 1 engages without waiting
+    seen = {(e.band, e.section, e.engage) for e in planned.events}
+    first = {(e.band, e.section): e.frame for e in reversed(planned.events) if e.engage}
+    want = {(0, 0, True), (0, 1, True), (0, 1, False), (1, 0, True), (1, 1, True), (2, 1, True)}
+    if seen != want or first[(0, 1)] < first[(0, 0)] + 4096 or first[(2, 1)] > 4200:
+        problems.append(f"events of the stimulus: {sorted(seen)}, first engages {first}")
 
     latches = [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
     fixed = stats_commands(latches)
