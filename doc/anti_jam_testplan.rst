@@ -297,6 +297,14 @@ Known issues
 
    * - test
      - issue
+   * - the six random tests and every stream test except ``aj::test_commit_at_strobe_edge`` and
+       ``aj::test_reset_in_traffic``
+     - The RTL takes ``L`` from ``env(t2)`` alone and has no ``prev_en``, as the previous revision of
+       the specification did. Every output, set and register read of the top-level tests matches the
+       model of that revision. Against the current model, L1 of ``aj::test_mode_changes_mid_stream``
+       (three sections at ``m`` = 5 and ``mu_shift`` = 7) first differs at sample 99, and at the reset
+       settings the RTL engages all three L1 sections of ``aj::test_notch_at_reset_settings`` at frame
+       4,096, where section 1 must wait until frame 8,194.
    * - model ``test_cw_zero_converges_at_reset`` at J/N 20 dB
      - The gradient noise of ``mu_shift`` = 10 moves the zero of section 0 up to 5.1e-3 from the tone
        between samples 10,000 and 20,000, against 1e-3. The notch output is within 0.5 dB of the noise
