@@ -98,13 +98,12 @@ depend on its own code paths.
        ``max_run`` - 1 hits and sets ``CONTINUOUS``, the re-seeded floor ends an adaptive run, and hit
        runs 31 and 32 samples apart make one and two pulses
      - Pulse blanker
-   * - ``test_section_first_samples_by_hand``, ``test_section_step_on_its_regressor_by_hand``,
-       ``test_zero_bound_by_hand``
-     - the zero, predictor, rounded predictor and prediction error of a section by hand at ``m`` = 6
-       and ``mu_shift`` = 10: over its first five samples, with the input turning from I to Q so that
-       the conjugate and the cross terms count and the error term setting the step, then over two
-       samples from a set state in which the regressor sets it, and the bound on ``z18`` just below
-       and above 2^32 + 2^24 for both signs and on a blanked sample
+   * - ``test_section_first_samples_by_hand``, ``test_zero_bound_by_hand``
+     - the zero, predictor, rounded predictor and prediction error of a section over its first five
+       samples by hand at ``m`` = 6 and ``mu_shift`` = 10, with the input turning from I to Q so that
+       the error envelope sets the step normalizer,
+       the conjugate and the cross terms count, and the bound on ``z18`` just below and above
+       2^32 + 2^24 for both signs and on a blanked sample
      - Notch cascade
    * - ``test_cw_notch_depth_from_zero_precision``
      - a noise-free tone at three offsets is notched by at least the depth that the 18-bit zero and
@@ -114,6 +113,10 @@ depend on its own code paths.
    * - ``test_blanked_samples_do_not_open_the_notch``
      - forty blanked samples every 500 leave under 15 LSB of a 1,500 LSB tone, and the section stays
        engaged
+     - Notch cascade
+   * - ``test_section_waits_for_the_section_before``
+     - with ``prev_en`` = 0 a section on a strong tone adapts but neither engages nor counts its dwell, a
+       blanked sample holds the dwell, and with ``prev_en`` = 1 it engages after ``min_dwell`` samples
      - Notch cascade
    * - ``test_engage_event_index``, ``test_cascade_takes_two_tones``
      - an engage at sample *m* records output index *m* + 16 and applies from the next sample, and
@@ -125,15 +128,14 @@ depend on its own code paths.
        zero stays within 1e-3 of the tone's ``e^(j 2 pi f / fs)`` (known failure at J/N 20 dB), and
        the notch output power is within 1 dB of the noise power
      - Notch cascade
-   * - ``test_section_engages_only_behind_an_engaged_one``
-     - at the reset settings a CW at J/N 50 dB engages section 0 at frame 4,096 and section 1 no
-       earlier than ``min_dwell`` + 2 frames later, and with section 0 disabled section 1 engages at
-       frame 4,097
-     - Notch cascade
-   * - ``test_noise_engages_no_section``, ``test_zero_stays_inside_bound_at_reset``
+   * - ``test_noise_engages_no_section``, ``test_zero_stays_inside_bound_at_reset`` (known failure in
+       the CW runs)
      - at the reset settings 100,000 samples of noise alone engage no section, and ``|z0|`` of every
-       section stays at most 1 + 2^-7 on the noise and in the CW runs above (known failure in the CW
-       runs)
+       section stays at most 1 + 2^-7 on the noise and in the CW runs above
+     - Notch cascade
+   * - ``test_one_cw_engages_section_0_only_at_reset`` (known failure at J/N 50 dB)
+     - at the reset settings each CW of the runs above, over 50,000 samples, gives exactly one event,
+       the engage of section 0, which stays engaged, and sections 1 and 2 stay disengaged
      - Notch cascade
    * - ``test_gain_loop_holds_target_fraction``, ``test_gain_loop_off_holds_code``
      - on noise the loop settles inside its 7/8 to 9/8 band around the target fraction, and holds its
@@ -241,11 +243,11 @@ Stream tests
      - every engage and release record read after it happens, ``STATE`` with it, and each record seen
      - Notch cascade, Registers
    * - ``aj::test_notch_at_reset_settings``
-     - at the reset settings over 4 LSB of noise, a CW at J/N 50 dB on L1 engages section 0 and,
-       ``min_dwell`` later, section 1, which releases again, and two CWs on L2 (40 dB at -18 MHz, 30 dB
-       at 5 MHz) are taken one per section. L5 has section 0 disabled, so section 1 takes its CW at
-       once. Outputs, the statistics sets of 1,024-sample windows and every event record and
-       ``STATE`` are bit-exact.
+     - at the reset settings a CW at J/N 50 dB on L1 and one at 35 dB on L2 over 4 LSB of noise engage
+       section 0 of their band at sample 4,096, and over 14,000 samples section 1 of L1 engages and
+       releases once (the J/N 50 dB known issue). No other section engages, and L5 has noise alone.
+       Outputs, the statistics sets of 1,024-sample windows and every event record and ``STATE`` are
+       bit-exact.
      - Notch cascade
 
 Random tests
@@ -297,23 +299,17 @@ Known issues
 
    * - test
      - issue
-   * - the six random tests and every stream test except ``aj::test_commit_at_strobe_edge`` and
-       ``aj::test_reset_in_traffic``
-     - The RTL takes ``L`` from ``env(t2)`` alone and has no ``prev_en``, as the previous revision of
-       the specification did. Every output, set and register read of the top-level tests matches the
-       model of that revision. Against the current model, L1 of ``aj::test_mode_changes_mid_stream``
-       (three sections at ``m`` = 5 and ``mu_shift`` = 7) first differs at sample 99, and at the reset
-       settings the RTL engages all three L1 sections of ``aj::test_notch_at_reset_settings`` at frame
-       4,096, where section 1 must wait until frame 8,194.
    * - model ``test_cw_zero_converges_at_reset`` at J/N 20 dB
      - The gradient noise of ``mu_shift`` = 10 moves the zero of section 0 up to 5.1e-3 from the tone
        between samples 10,000 and 20,000, against 1e-3. The notch output is within 0.5 dB of the noise
        all the same.
    * - model ``test_zero_stays_inside_bound_at_reset`` in the CW runs
-     - Every section acquires the tone from ``z0`` = 0, and each zero overshoots to 1.04 to 1.06 for
-       about 50 samples, 700 to 1,400 samples in. Once section 0 engages, sections 1 and 2 adapt on
-       the noise that it leaves and reach 1.02 to 1.04 from time to time. Both are past the pole's
-       limit of about 1 + 2^-6. At J/N 50 dB section 1 also engages 4,098 samples after section 0,
-       because its input envelope still holds e^-4 of the tone that section 0 removed, and it stays
-       engaged for ``min_dwell`` samples with its zero at times up to 1.025. After section 0 engages,
-       the notch output stays within 1 dB of the noise in every 1,000-sample block.
+     - Noise alone keeps every zero inside 1 + 2^-7. With a CW every section adapts on the tone
+       while section 0 is still disengaged, and each zero overshoots to ``|z0|`` = 1.04 to 1.06 while
+       it acquires it. Sections 1 and 2 then stay at 1.02 to 1.03 on the output of section 0. Both are
+       past the pole's limit of 1 + 2^-6, and only section 0 settles inside the bound.
+   * - model ``test_one_cw_engages_section_0_only_at_reset`` at J/N 50 dB
+     - Section 1 starts its dwell when section 0 engages, but its ``ain`` still holds the removed tone
+       after ``min_dwell`` = 4,096 samples at ``pow_shift`` = 10 (``ain / aout`` = 5.7 against an
+       engage ratio of 3). It engages 4,098 samples after section 0 and releases 4,097 samples later.
+       At J/N 35 dB the ratio is 1.9 and the check passes.

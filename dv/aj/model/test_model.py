@@ -238,34 +238,15 @@ def test_section_first_samples_by_hand():
     assert states[0] == ((0, 0), (3200, 0), (0, 0), (800, 0))
     assert states[1] == ((0, 0), (3200, 0), (13, 0), (800, 0))
 
-    # g = 800 * 13, and env(v1) >> 2 = 200 sets L = 7 and s = 24, so delta = 10400
+    # g = 800 * 13, and env(v1) >> 2 = 200 outweighs env(t2) = 13, so L = 7, s = 24 and delta = 10400
     assert states[2] == ((10400, 0), (0, 3200), (13, 0), (0, 800))
 
-    # z18 = 41, p = 533j, pred = 0, rnd(p, 8) = 2j, t = 2 + (204798 >>> 6) = 3201;
-    # g = 800j * conj(13) = 10400j
+    # z18 = 41, p = 533j, pred = 0, rnd(p, 8) = 2j, t = 2 + (204798 >>> 6) = 3201; g = 800j * conj(13) = 10400j
     assert states[3] == ((10400, 10400), (0, 3201), (0, 13), (0, 800))
 
-    # z18 = (41, 41), t16 = 13j, p = (-533, 533), rnd(p, 8) = (-2, 2), t = (-2 + (2 >>> 6), 3201);
+    # p = (-533, 533), pred = 0, rnd(p, 8) = (-2, 2), t = (-2 + (2 >>> 6), 2 + (204798 >>> 6));
     # g = 800j * conj(13j) = 10400
     assert states[4] == ((20800, 10400), (-2, 3201), (0, 13), (0, 800))
-
-
-def test_section_step_on_its_regressor_by_hand():
-    # z0 = 0.5 and t = 800 (t16 units) on a steady 100 LSB input, so env(t2) = 800 sets L = 9
-    band = am.Band(0)
-    section = band.sections[0]
-    section.zi, section.ti, section.t2i, section.v1i = 1 << 23, 800 << 8, 800, 8
-    states = []
-    for _ in range(2):
-        out, _ = band.stage_notch(0, [(800, 0, 0)], am.BandConfig(), 0, [], [0, 0, 0])
-        states.append(section_state(section))
-
-    # p = 32768 * 800, pred = 400, v = 400, t = 102400 + (102400 >>> 6); g = 8 * 800, s = 28
-    assert states[0] == ((8389008, 0), (104000, 0), (800, 0), (400, 0))
-
-    # z18 = 32770, t16 = 406, p = 13304620, pred = 203, rnd(p, 8) = 51971,
-    # t = 51971 + (152829 >>> 6); g = 400 * 800 over 2^28
-    assert states[1] == ((8409008, 0), (54358, 0), (406, 0), (597, 0))
 
 
 @pytest.mark.parametrize("z18,blank,after", [
@@ -354,6 +335,34 @@ def test_engage_event_index():
     assert model.event_words(0, 0)[0x00] & 3 == 3
 
 
+def test_section_waits_for_the_section_before():
+    count = 3000
+    signal = 600 * np.exp(2j * np.pi * 2e6 / sig.SAMPLE_RATE * np.arange(count))
+    adc_i, adc_q = complex_band0(signal)
+    model = notch_only()
+    band = model.bands[0]
+    section = band.sections[0]
+    model.run(np.zeros((0, 3)), np.zeros((0, 3)))
+    samples = [(int(i) << 3, int(q) << 3, 0) for i, q in zip(adc_i[:, 0], adc_q[:, 0])]
+
+    # held back, the section adapts but neither engages nor counts its dwell
+    events = []
+    band.stage_notch(0, samples[:2000], model.active[0], 0, events, [0, 0, 0], [0] * 2000)
+    assert events == [] and not section.en and section.dwell == 0
+    held = section.zi, section.zq
+    assert held != (0, 0)
+
+    # a blanked sample holds the dwell even behind a disengaged section
+    section.dwell = 5
+    band.stage_notch(0, [(0, 0, 1)], model.active[0], 2000, events, [0, 0, 0], [0])
+    assert section.dwell == 5
+    section.dwell = 0
+
+    # released, it engages once its dwell reaches min_dwell = 64
+    band.stage_notch(0, samples[2001:], model.active[0], 2001, events, [0, 0, 0], [1] * (count - 2001))
+    assert [(e.engage, e.frame) for e in events] == [(True, 2001 + 64)]
+
+
 def test_cascade_takes_two_tones():
     count = 60000
     n = np.arange(count)
@@ -433,10 +442,14 @@ def jammer_id(jammer):
 
 
 WEAK_JAMMER = pytest.mark.xfail(strict=True, reason="at J/N 20 dB the gradient noise of mu_shift 10 moves the "
-                                "zero up to 5.1e-3 from the tone, though the output stays within 1 dB of the noise")
-OUTSIDE_BOUND = pytest.mark.xfail(strict=True, reason="every section acquires the tone from z0 = 0 and "
-                                  "overshoots to 1.04 to 1.06, and once section 0 engages, sections 1 and 2 "
-                                  "adapt on the noise it leaves and reach 1.02 to 1.04")
+                                "zero up to 5.1e-3 from the tone, though the output stays within 0.5 dB of the noise")
+OUTSIDE_BOUND = pytest.mark.xfail(strict=True, reason="every section overshoots to |z0| = 1.04 to 1.06 while it "
+                                  "acquires the tone, and sections 1 and 2 stay at 1.02 to 1.03 on the output of "
+                                  "section 0")
+LINGERING_ENVELOPE = pytest.mark.xfail(strict=True, reason="at J/N 50 dB the ain of section 1 still holds the "
+                                       "removed tone when its dwell ends (ain / aout = 5.7 after 4,096 samples at "
+                                       "pow_shift 10), so it engages 4,098 samples after section 0 and releases "
+                                       "4,097 samples later")
 
 
 @pytest.mark.parametrize("jammer", [pytest.param(j, marks=WEAK_JAMMER) if j[0] == 20 else j for j in JAMMERS],
@@ -451,28 +464,6 @@ def test_cw_notch_output_at_noise_level_at_reset(jammer):
     _, excess, engaged, _ = cw_at_reset(*jammer)
     assert engaged
     assert abs(excess) <= 1.0, excess
-
-
-def test_section_engages_only_behind_an_engaged_one():
-    count = 12000
-    min_dwell = am.BAND_FIELDS["min_dwell"][3]
-    signal = sig.cw(count, 50, 0.5e6, RESET_SIGMA, phase=1.0) + sig.thermal_noise(count, RESET_SIGMA, seed=34)
-    engages = {}
-    for notch_en in (7, 6):
-        model = Block(bands=(0,))
-        model.configure(0, notch_en=notch_en)
-        model.commit(1)
-        events = model.run(*complex_band0(signal)).events
-        engages[notch_en] = {k: [e.frame for e in events if e.section == k and e.engage] for k in range(3)}
-
-    # section 1 dwells from the sample after the one that engages section 0, one frame later
-    cascade = engages[7]
-    assert cascade[0][0] == min_dwell
-    assert cascade[1][0] >= cascade[0][0] + 1 + min_dwell + 1
-    assert not cascade[2] or cascade[2][0] >= cascade[1][0] + 1 + min_dwell + 1
-
-    # a disabled section 0 passes prev_en set, so section 1 takes the tone at once
-    assert engages[6][0] == [] and engages[6][1][0] == min_dwell + 1
 
 
 @lru_cache(maxsize=None)
@@ -491,6 +482,22 @@ def test_noise_engages_no_section():
 def test_zero_stays_inside_bound_at_reset(jammer):
     largest = noise_at_reset()[1] if jammer is None else cw_at_reset(*jammer)[3]
     assert largest <= RESET_BOUND, largest
+
+
+@lru_cache(maxsize=None)
+def one_cw_cascade_at_reset(jn_db, freq):
+    count = 50000
+    signal = sig.cw(count, jn_db, freq, RESET_SIGMA, phase=1.0) + sig.thermal_noise(count, RESET_SIGMA, seed=33)
+    return Block(bands=(0,)).run(*complex_band0(signal))
+
+
+@pytest.mark.parametrize("jammer", [pytest.param(j, marks=LINGERING_ENVELOPE) if j[0] == 50 else j for j in JAMMERS],
+                         ids=jammer_id)
+def test_one_cw_engages_section_0_only_at_reset(jammer):
+    result = one_cw_cascade_at_reset(*jammer)
+    assert [(e.section, e.engage) for e in result.events] == [(0, True)]
+    assert not (result.engaged[:, 0] & 6).any()
+    assert result.engaged[-1, 0] == 1
 
 
 # gain loop

@@ -123,43 +123,37 @@ async def random_run(dut, seed):
     check(problems, bench.log)
 
 
-# known failure: the RTL predates the error term of the notch step and the engage rule
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_random_101(dut):
     """Random configurations, commits and interference on seed 101, bit-exact with the model."""
     await random_run(dut, 101)
 
 
-# known failure: the RTL predates the error term of the notch step and the engage rule
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_random_202(dut):
     """Random configurations, commits and interference on seed 202, bit-exact with the model."""
     await random_run(dut, 202)
 
 
-# known failure: the RTL predates the error term of the notch step and the engage rule
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_random_303(dut):
     """Random configurations, commits and interference on seed 303, bit-exact with the model."""
     await random_run(dut, 303)
 
 
-# known failure: the RTL predates the error term of the notch step and the engage rule
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_random_404(dut):
     """Random configurations, commits and interference on seed 404, bit-exact with the model."""
     await random_run(dut, 404)
 
 
-# known failure: the RTL predates the error term of the notch step and the engage rule
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_random_505(dut):
     """Random configurations, commits and interference on seed 505, bit-exact with the model."""
     await random_run(dut, 505)
 
 
-# known failure: the RTL predates the error term of the notch step and the engage rule
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_random_606(dut):
     """Random configurations, commits and interference on seed 606, bit-exact with the model."""
     await random_run(dut, 606)
