@@ -98,12 +98,13 @@ depend on its own code paths.
        ``max_run`` - 1 hits and sets ``CONTINUOUS``, the re-seeded floor ends an adaptive run, and hit
        runs 31 and 32 samples apart make one and two pulses
      - Pulse blanker
-   * - ``test_section_first_samples_by_hand``, ``test_zero_bound_by_hand``
-     - the zero, predictor, rounded predictor and prediction error of a section over its first five
-       samples by hand at ``m`` = 6 and ``mu_shift`` = 10, with the input turning from I to Q so that
-       the error envelope sets the step normalizer,
-       the conjugate and the cross terms count, and the bound on ``z18`` just below and above
-       2^32 + 2^24 for both signs and on a blanked sample
+   * - ``test_section_first_samples_by_hand``, ``test_section_step_on_its_regressor_by_hand``,
+       ``test_zero_bound_by_hand``
+     - the zero, predictor, rounded predictor and prediction error of a section by hand at ``m`` = 6
+       and ``mu_shift`` = 10: over its first five samples, with the input turning from I to Q so that
+       the conjugate and the cross terms count and the error envelope setting the step, then over two
+       samples from a set state in which the regressor sets it, and the bound on ``z18`` just below
+       and above 2^32 + 2^24 for both signs and on a blanked sample
      - Notch cascade
    * - ``test_cw_notch_depth_from_zero_precision``
      - a noise-free tone at three offsets is notched by at least the depth that the 18-bit zero and
@@ -136,6 +137,10 @@ depend on its own code paths.
    * - ``test_one_cw_engages_section_0_only_at_reset`` (known failure at J/N 50 dB)
      - at the reset settings each CW of the runs above, over 50,000 samples, gives exactly one event,
        the engage of section 0, which stays engaged, and sections 1 and 2 stay disengaged
+     - Notch cascade
+   * - ``test_disabled_section_lets_the_next_engage``
+     - with section 0 disabled at the reset settings, a CW at J/N 50 dB engages section 1 at frame
+       4,097, one frame after section 0 would have, and section 2 stays disengaged behind it
      - Notch cascade
    * - ``test_gain_loop_holds_target_fraction``, ``test_gain_loop_off_holds_code``
      - on noise the loop settles inside its 7/8 to 9/8 band around the target fraction, and holds its
@@ -248,6 +253,12 @@ Stream tests
        releases once (the J/N 50 dB known issue). No other section engages, and L5 has noise alone.
        Outputs, the statistics sets of 1,024-sample windows and every event record and ``STATE`` are
        bit-exact.
+     - Notch cascade
+   * - ``aj::test_notch_cascade_order``
+     - at the reset settings over 4 LSB of noise, a CW at J/N 40 dB switched on at sample 3,000 engages
+       section 0 of L1, two CWs on L2 (40 dB at -18 MHz, 30 dB at 5 MHz) are taken one per section,
+       and L5, with section 0 disabled, engages section 1 on its CW at once. Checked as in
+       ``aj::test_notch_at_reset_settings``.
      - Notch cascade
 
 Random tests

@@ -249,6 +249,24 @@ def test_section_first_samples_by_hand():
     assert states[4] == ((20800, 10400), (-2, 3201), (0, 13), (0, 800))
 
 
+def test_section_step_on_its_regressor_by_hand():
+    # z0 = 0.5 and t = 800 (t16 units) on a steady 100 LSB input, so env(t2) = 800 sets L = 9
+    band = am.Band(0)
+    section = band.sections[0]
+    section.zi, section.ti, section.t2i, section.v1i = 1 << 23, 800 << 8, 800, 8
+    states = []
+    for _ in range(2):
+        band.stage_notch(0, [(800, 0, 0)], am.BandConfig(), 0, [], [0, 0, 0])
+        states.append(section_state(section))
+
+    # p = 32768 * 800, pred = 400, v = 400, t = 102400 + (102400 >>> 6); g = 8 * 800, s = 28
+    assert states[0] == ((8389008, 0), (104000, 0), (800, 0), (400, 0))
+
+    # z18 = 32770, t16 = 406, p = 13304620, pred = 203, rnd(p, 8) = 51971,
+    # t = 51971 + (152829 >>> 6); g = 400 * 800 over 2^28
+    assert states[1] == ((8409008, 0), (54358, 0), (406, 0), (597, 0))
+
+
 @pytest.mark.parametrize("z18,blank,after", [
     (65600, 0, 65600 << 8),
     (65700, 0, (65700 << 8) - 16425),
@@ -498,6 +516,19 @@ def test_one_cw_engages_section_0_only_at_reset(jammer):
     assert [(e.section, e.engage) for e in result.events] == [(0, True)]
     assert not (result.engaged[:, 0] & 6).any()
     assert result.engaged[-1, 0] == 1
+
+
+def test_disabled_section_lets_the_next_engage():
+    count = 6000
+    min_dwell = am.BAND_FIELDS["min_dwell"][3]
+    signal = sig.cw(count, 50, 0.5e6, RESET_SIGMA, phase=1.0) + sig.thermal_noise(count, RESET_SIGMA, seed=34)
+    model = Block(bands=(0,))
+    model.configure(0, notch_en=6)
+    model.commit(1)
+    events = model.run(*complex_band0(signal)).events
+
+    # section 1 engages one frame after section 0 would have, and section 2 still waits behind it
+    assert [(e.section, e.engage, e.frame) for e in events] == [(1, True, min_dwell + 1)]
 
 
 # gain loop

@@ -554,3 +554,48 @@ async def test_notch_at_reset_settings(dut):
     check_live_reads(run, expected, problems)
     bench.check_tb(problems)
     check(problems, bench.log)
+
+
+@cocotb.test()
+async def test_notch_cascade_order(dut):
+    """A CW switched on mid-run, two CWs taken one per section, and a disabled section 0; bit-exact."""
+    bench = Bench(dut, seed=22)
+    await bench.start()
+    await bench.write(REG["STATS_WINDOW"], 10)
+    await bench.write(band_reg(2, "CTRL"), am.BAND_REG_RESETS[0x00] & ~(1 << 4))
+    await bench.write(REG["COMMIT"], 1 << 2)
+    count = 14000
+    sigma = 4.0
+    signals = [sig.cw(count, 40, 7e6, sigma, phase=0.7, on_sample=3000) + sig.thermal_noise(count, sigma, 35),
+               sig.cw(count, 40, -18e6, sigma, phase=2.0) + sig.cw(count, 30, 5e6, sigma, phase=0.5)
+               + sig.thermal_noise(count, sigma, 33),
+               sig.cw(count, 35, 3e6, sigma, phase=3.0) + sig.thermal_noise(count, sigma, 32)]
+    adc_i, adc_q = sig.adc_bands(signals)
+    gaps = np.where(np.arange(count) % 4 == 0, 10, 9)
+    start = bench.now() + 60
+    planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start))
+    problems = []
+
+    # L1 engages section 0 after the switch-on, L2 takes one tone per section, and L5 engages
+    # section 1 without waiting because section 0 is disabled
+    seen = [(e.band, e.section, e.engage) for e in planned.events]
+    if sorted(seen) != [(0, 0, True), (1, 0, True), (1, 1, True), (2, 1, True)]:
+        problems.append(f"events of the stimulus: {seen}")
+
+    latches = [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
+    fixed = stats_commands(latches)
+    reads = []
+    for event in planned.events:
+        at = int(planned.frame_cycles[event.frame]) + 40
+        reads += event_reads(event.band, event.section, at)
+        reads.append(Command(at, band_reg(event.band, "STATE"), write=False, tag=("state", event.band)))
+    run = bench.prepare(adc_i, adc_q, gaps, start, place(fixed, reads))
+    await bench.arm(run)
+    await bench.finish(run)
+    expected = bench.expect(run)
+    bench.check_commands(run.commands, problems)
+    bench.check_outputs(run, expected, problems)
+    check_stats(run, expected, problems)
+    check_live_reads(run, expected, problems)
+    bench.check_tb(problems)
+    check(problems, bench.log)
