@@ -805,6 +805,9 @@ Channel *ch* has 64 bytes of read-only registers at 0x1000 + 0x40·\ *ch*.
 
 Channels beyond the build's channel count read as zero.
 
+The loops answer a status read one cycle after the channel is selected (``LoopStatusLatency`` in
+``cph_pkg``), so ``LOOP_STATUS`` returns the loop status as it stood in the setup cycle of the read.
+
 Commands
 --------
 
@@ -1024,6 +1027,8 @@ Requests that meet
      - the set is taken from the capture mask, which was frozen after the TIC sample's last slot
    * - a status event and a write-one-to-clear of that bit
      - the bit stays set
+   * - a ``LOOP_STATUS`` read whose setup cycle is the cycle in which the loops update that channel's status
+     - the read returns the status before the update
    * - a write of ``RING_RD`` and the coalescing timer expiring
      - the timer restarts and the record bit is not set in that cycle by the timer
    * - an ACQ command and a running search

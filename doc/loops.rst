@@ -9,9 +9,10 @@ epoch of transport delay, which the coefficient mapping below includes.
 
 The datapath contains one 16 x 16 multiplier (two pipeline stages, rounded right shift of the
 product), one serial restoring divider (one quotient bit per cycle), and one 16-iteration CORDIC in
-vectoring mode. Per-channel loop state (499 bits) sits in a single-port RAM and the
-configuration (288 bits) in a two-port RAM, both through the RAM wrappers. Only the loop mode, the
-seed request and ``status_o`` of each channel are flops.
+vectoring mode. Per-channel loop state (499 bits) and the 210 bits of the configuration that the
+datapath reads share one single-port RAM through the RAM wrapper, the state in the lower half of the
+addresses and the configuration in the upper half. The loop mode, the seed request and the status of
+each channel are flops.
 
 Ports
 -----
@@ -41,9 +42,14 @@ Ports
    * - ``post_o``
      - out
      - ``loop_post_t``, valid for one cycle per processed dump
-   * - ``status_o[NumChannels]``
+   * - ``status_sel_i[2]``
+     - in
+     - channel whose status each of the two read ports returns. ``cph_top`` gives port 0 to the
+       status window of ``cph_host`` and port 1 to the measurement records of ``cph_meas``
+   * - ``status_o[2]``
      - out
-     - ``loop_status_t`` of every channel, updated when a dump is committed
+     - ``loop_status_t`` of the channel selected in the previous cycle (``LoopStatusLatency`` is 1),
+       zero for a channel past the build's channel count
 
 Dump processing
 ---------------
@@ -52,10 +58,13 @@ Dump events enter a FIFO of channel numbers in arrival order. Events of several 
 are queued in engine order. The FIFO holds one more entry than there are channels and cannot
 overflow, because a slot dumps at most once per code period.
 
-For each queued channel the control reads the configuration and state RAMs, takes the mailbox
-entry in the following cycle and captures the three tracked sums, the epoch count, the ``*_next``
-FCWs, the generation and the ``applied`` and ``loop`` flags. A channel that is no longer in loop
-mode is taken and dropped. C/A tracks the data sums. L2C and L5 track the pilot sums. The L5 pilot
+For each queued channel the control reads the configuration from the RAM, takes the mailbox entry
+in the following cycle and captures the three tracked sums, the epoch count, the ``*_next`` FCWs,
+the generation and the ``applied`` and ``loop`` flags. The configuration is held in a register for
+the whole dump, and the state is read in the cycle that starts the datapath. A LOOPS command with
+the enable set writes its configuration in its own cycle, and the configuration read, the state
+read and the state write-back wait for the next cycle in which no LOOPS command arrives. A channel
+that is no longer in loop mode is taken and dropped. C/A tracks the data sums. L2C and L5 track the pilot sums. The L5 pilot
 prompt of a locked channel lies on the Q axis, so the L5 sums are turned by -90 degrees
 (I' = Q, Q' = -I) before use. All sums are shifted right by the configured sum shift and saturated
 to +/-32767.
@@ -381,6 +390,10 @@ I5 follows from the same index, as OPEN loads it repeated twice.
 
 Status
 ------
+
+The status of a channel is written when a dump of the channel is committed and cleared by every
+LOOPS command for it. A read port returns the status as it stood in the select cycle, so a commit in
+that cycle is seen by the next select only.
 
 .. list-table::
    :header-rows: 1

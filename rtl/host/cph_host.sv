@@ -60,7 +60,7 @@ module cph_host
     output logic                           loop_cfg_valid_o,
     output chan_t                          loop_cfg_chan_o,
     output loop_cfg_t                      loop_cfg_o,
-    input  loop_status_t [NumChannels-1:0] loop_status_i,
+    input  loop_status_t                   loop_status_i,
     output logic                           tic_cmd_o,
     output logic                           tic_enable_o,
     output tic_cfg_t                       tic_cfg_o,

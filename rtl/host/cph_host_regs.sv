@@ -30,7 +30,7 @@ module cph_host_regs
     output logic                           loop_cfg_valid_o,
     output chan_t                          loop_cfg_chan_o,
     output loop_cfg_t                      loop_cfg_o,
-    input  loop_status_t [NumChannels-1:0] loop_status_i,
+    input  loop_status_t                   loop_status_i,
     output logic                           tic_cmd_o,
     output logic                           tic_enable_o,
     output tic_cfg_t                       tic_cfg_o,
@@ -76,6 +76,10 @@ module cph_host_regs
   localparam logic [10:0] HistEnd = HistBase + 11'(NumBands * 2 * HistBins * 4);
   localparam logic [5:0] ChLast = ChLost;
 
+  if (LoopStatusLatency != 1) begin : g_latency_check
+    $error("the status window reads the loop status one cycle after the select");
+  end
+
   typedef enum logic [3:0] {
     FieldState,
     FieldEpoch,
@@ -87,6 +91,7 @@ module cph_host_regs
     FieldCarrFcw,
     FieldCodeFcw,
     FieldLost,
+    FieldLoopStatus,
     FieldNone
   } field_e;
 
@@ -147,17 +152,6 @@ module cph_host_regs
   cmd_err_e                        cmd_check;
 
   assign cmd_chan = pwdata_i[13:8];
-
-  loop_status_t window_loop;
-
-  always_comb begin
-    window_loop = '0;
-    for (int c = 0; c < NumChannels; c++) begin
-      if (32'(addr[11:6]) == c) begin
-        window_loop = loop_status_i[c];
-      end
-    end
-  end
 
   // read decode
   logic   [31:0] read_data;
@@ -269,22 +263,7 @@ module cph_host_regs
             ChStartLo:      window_field = FieldStartLo;
             ChStartHi:      window_field = FieldStartHi;
             ChSlewLeft:     window_field = FieldSlewLeft;
-            ChLoopStatus: begin
-              window_field = FieldNone;
-              if (!window_zero) begin
-                read_data = {
-                  5'b00000,
-                  window_loop.pilot_inv,
-                  window_loop.bit_phase,
-                  window_loop.fll_on,
-                  window_loop.sec_sync,
-                  window_loop.bit_sync,
-                  window_loop.code_lock,
-                  window_loop.phase_lock,
-                  window_loop.cn0
-                };
-              end
-            end
+            ChLoopStatus:   window_field = FieldLoopStatus;
             ChCarrFcw:      window_field = FieldCarrFcw;
             ChCodeFcw:      window_field = FieldCodeFcw;
             ChLost:         window_field = FieldLost;
@@ -309,14 +288,14 @@ module cph_host_regs
     end
   end
 
-  // the engines and the front end answer one cycle after the select
+  // the engines, the loops and the front end answer one cycle after the select
   assign status_sel_o = window_chan;
   assign hist_band_o  = hist_offset[8:7];
   assign hist_q_o     = hist_offset[6];
   assign hist_bin_o   = hist_offset[5:2];
 
   logic unused;
-  assign unused = ^{hist_offset[10:9], hist_offset[1:0], window_loop.rsvd};
+  assign unused = ^{hist_offset[10:9], hist_offset[1:0], loop_status_i.rsvd};
 
   // The response registers have no reset, so an access whose setup phase falls in reset still
   // captures its response and completes in the first cycle after reset. pslverr comes from a flop
@@ -366,6 +345,19 @@ module cph_host_regs
       FieldCarrFcw:      window_data = status_i.carr_fcw;
       FieldCodeFcw:      window_data = status_i.code_fcw;
       FieldLost:         window_data = {16'h0000, status_i.lost};
+      FieldLoopStatus: begin
+        window_data = {
+          5'b00000,
+          loop_status_i.pilot_inv,
+          loop_status_i.bit_phase,
+          loop_status_i.fll_on,
+          loop_status_i.sec_sync,
+          loop_status_i.bit_sync,
+          loop_status_i.code_lock,
+          loop_status_i.phase_lock,
+          loop_status_i.cn0
+        };
+      end
       default:           window_data = rdata_q;
     endcase
     prdata_o = hist_read_q ? hist_count_i : window_data;

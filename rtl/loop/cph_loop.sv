@@ -2,7 +2,8 @@
 
 module cph_loop #(
     parameter  int unsigned NumEngines  = cph_pkg::MaxEngines,
-    localparam int unsigned NumChannels = NumEngines * cph_pkg::NumSlots
+    localparam int unsigned NumChannels = NumEngines * cph_pkg::NumSlots,
+    localparam int unsigned StatusPorts = 2
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -16,13 +17,30 @@ module cph_loop #(
     input  cph_pkg::chan_t                          cfg_chan_i,
     input  cph_pkg::loop_cfg_t                      cfg_i,
     output cph_pkg::loop_post_t                     post_o,
-    output cph_pkg::loop_status_t [NumChannels-1:0] status_o
+    input  cph_pkg::chan_t        [StatusPorts-1:0] status_sel_i,
+    output cph_pkg::loop_status_t [StatusPorts-1:0] status_o
 );
 
   import cph_pkg::*;
   import cph_loop_pkg::*;
 
-  localparam int unsigned AddrWidth = $clog2(NumChannels);
+  localparam int unsigned ChanAddrWidth = $clog2(NumChannels);
+  localparam int unsigned AddrWidth = ChanAddrWidth + 1;
+
+  if (LoopStatusLatency != 1) begin : g_latency_check
+    $error("cph_loop answers a status select after exactly one cycle");
+  end
+
+  // the fields of loop_cfg_t that the core reads
+  typedef struct packed {
+    logic [31:1] ctrl;
+    coef_t [LoopCoefs-2:0] coef;
+    logic [31:0] code_base;
+  } cfg_word_t;
+
+  localparam int unsigned StateWidth = $bits(loop_state_t);
+  localparam int unsigned CfgWidth = $bits(cfg_word_t);
+  localparam int unsigned RamWidth = (StateWidth > CfgWidth) ? StateWidth : CfgWidth;
 
   typedef enum logic [2:0] {
     LoopIdle,
@@ -32,12 +50,19 @@ module cph_loop #(
     LoopCommit
   } loop_state_e;
 
+  typedef enum logic {
+    RegionState = 1'b0,
+    RegionCfg   = 1'b1
+  } region_e;
+
   loop_state_e state_q;
   chan_t chan_q;
   logic abort_q;
   logic [NumChannels-1:0] mode_q;
   logic [NumChannels-1:0] seed_q;
+  logic [NumChannels-1:0] status_valid_q;
   loop_status_t [NumChannels-1:0] status_q;
+  cfg_word_t cfg_q;
 
   // captured dump
   cplx_t early_q;
@@ -68,48 +93,84 @@ module cph_loop #(
       .head_o (fifo_head)
   );
 
-  assign fifo_pop = (state_q == LoopIdle) && !fifo_empty;
-
-  // configuration and state RAMs
-  loop_cfg_t cfg_rdata;
+  // State and configuration share one single-port RAM, the configuration in the upper half.
+  // A LOOPS write takes the port in its own cycle, and the pop, the state read at the core start
+  // and the commit wait for a free cycle.
+  logic cfg_write;
+  logic state_read;
+  logic commit;
+  logic commit_ok;
+  logic ram_en;
+  logic ram_we;
+  logic [AddrWidth-1:0] ram_addr;
+  logic [RamWidth-1:0] ram_wdata;
+  logic [RamWidth-1:0] ram_rdata;
+  cfg_word_t cfg_word_in;
+  cfg_word_t cfg_word_out;
   loop_state_t state_rdata;
   loop_state_t state_wdata;
-  logic state_en;
-  logic state_we;
-  logic [AddrWidth-1:0] state_addr;
-  logic commit;
 
-  cph_ram_1r1w #(
-      .Width($bits(loop_cfg_t)),
-      .Depth(NumChannels)
-  ) u_cfg_ram (
-      .clk_i(clk_i),
-      .re_i(fifo_pop),
-      .raddr_i(AddrWidth'(fifo_head)),
-      .rdata_o(cfg_rdata),
-      .we_i(cfg_valid_i && cfg_i.ctrl[CtrlEnable]),
-      .waddr_i(AddrWidth'(cfg_chan_i)),
-      .wdata_i(cfg_i)
-  );
+  assign cfg_write  = cfg_valid_i && cfg_i.ctrl[CtrlEnable];
+  assign fifo_pop   = (state_q == LoopIdle) && !fifo_empty && !cfg_write;
+  assign state_read = (state_q == LoopStart) && !cfg_write;
+  assign commit     = (state_q == LoopCommit) && commit_ok && !cfg_write;
 
-  assign state_en   = fifo_pop || commit;
-  assign state_we   = commit;
-  assign state_addr = commit ? AddrWidth'(chan_q) : AddrWidth'(fifo_head);
+  always_comb begin
+    cfg_word_in.ctrl = cfg_i.ctrl[31:1];
+    for (int k = 0; k < LoopCoefs - 1; k++) begin
+      cfg_word_in.coef[k] = coef_t'(cfg_i.coef[k][$bits(coef_t)-1:0]);
+    end
+    cfg_word_in.code_base = cfg_i.coef[CoefCodeBase];
+  end
+
+  always_comb begin
+    if (cfg_write) begin
+      ram_addr = {RegionCfg, ChanAddrWidth'(cfg_chan_i)};
+    end else if (fifo_pop) begin
+      ram_addr = {RegionCfg, ChanAddrWidth'(fifo_head)};
+    end else begin
+      ram_addr = {RegionState, ChanAddrWidth'(chan_q)};
+    end
+  end
+
+  assign ram_en    = cfg_write || fifo_pop || state_read || commit;
+  assign ram_we    = cfg_write || commit;
+  assign ram_wdata = cfg_write ? RamWidth'(cfg_word_in) : RamWidth'(state_wdata);
 
   cph_ram_sp #(
-      .Width($bits(loop_state_t)),
-      .Depth(NumChannels)
+      .Width(RamWidth),
+      .Depth(2 ** AddrWidth)
   ) u_state_ram (
-      .clk_i(clk_i),
-      .en_i(state_en),
-      .we_i(state_we),
-      .addr_i(state_addr),
-      .wdata_i(state_wdata),
-      .rdata_o(state_rdata)
+      .clk_i  (clk_i),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
   );
 
+  assign cfg_word_out = cfg_word_t'(ram_rdata[CfgWidth-1:0]);
+  assign state_rdata  = loop_state_t'(ram_rdata[StateWidth-1:0]);
+
+  // the configuration read at the pop is held for the run
+  always_ff @(posedge clk_i) begin
+    if (state_q == LoopTake) begin
+      cfg_q <= cfg_word_out;
+    end
+  end
+
+  loop_cfg_t core_cfg;
+
+  always_comb begin
+    core_cfg = '0;
+    core_cfg.ctrl = {cfg_q.ctrl, 1'b1};
+    for (int k = 0; k < LoopCoefs - 1; k++) begin
+      core_cfg.coef[k] = 32'(cfg_q.coef[k]);
+    end
+    core_cfg.coef[CoefCodeBase] = cfg_q.code_base;
+  end
+
   // core
-  logic core_start;
   logic core_busy;
   logic core_done;
   logic [31:0] core_carr_fcw;
@@ -119,12 +180,10 @@ module cph_loop #(
   logic core_sec_valid;
   sec_t core_sec_phase;
 
-  assign core_start = (state_q == LoopStart);
-
   cph_loop_core u_core (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .start_i(core_start),
+      .start_i(state_read),
       .seed_i(seed_run_q),
       .early_i(early_q),
       .prompt_i(prompt_q),
@@ -135,7 +194,7 @@ module cph_loop #(
       .applied_i(applied_q),
       .from_loop_i(from_loop_q),
       .state_i(state_rdata),
-      .cfg_i(cfg_rdata),
+      .cfg_i(core_cfg),
       .busy_o(core_busy),
       .done_o(core_done),
       .state_o(state_wdata),
@@ -149,12 +208,11 @@ module cph_loop #(
 
   // a LOOPS command for the channel in process cancels its result
   logic cfg_hit;
-  assign cfg_hit = cfg_valid_i && (cfg_chan_i == chan_q);
-  assign commit = (state_q == LoopCommit) && !abort_q && !cfg_hit && mode_q[chan_q] &&
-      (gen_q == gen_i[chan_q]);
+  assign cfg_hit   = cfg_valid_i && (cfg_chan_i == chan_q);
+  assign commit_ok = !abort_q && !cfg_hit && mode_q[chan_q] && (gen_q == gen_i[chan_q]);
 
   sig_e take_sig;
-  assign take_sig = sig_e'(cfg_rdata.ctrl[CtrlSigLsb+:2]);
+  assign take_sig = sig_e'(cfg_word_out.ctrl[CtrlSigLsb+:2]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,7 +223,7 @@ module cph_loop #(
     end else begin
       unique case (state_q)
         LoopIdle: begin
-          if (!fifo_empty) begin
+          if (fifo_pop) begin
             state_q <= LoopTake;
             chan_q  <= fifo_head;
             abort_q <= 1'b0;
@@ -177,7 +235,9 @@ module cph_loop #(
           abort_q <= cfg_hit;
         end
         LoopStart: begin
-          state_q <= LoopRun;
+          if (state_read) begin
+            state_q <= LoopRun;
+          end
           abort_q <= abort_q || cfg_hit;
         end
         LoopRun: begin
@@ -186,7 +246,11 @@ module cph_loop #(
             state_q <= LoopCommit;
           end
         end
-        LoopCommit: state_q <= LoopIdle;
+        LoopCommit: begin
+          if (commit || !commit_ok) begin
+            state_q <= LoopIdle;
+          end
+        end
         default: state_q <= LoopIdle;
       endcase
     end
@@ -231,25 +295,48 @@ module cph_loop #(
     status_next.pilot_inv = state_wdata.sec_sync && state_wdata.polarity;
   end
 
+  // A status is valid from the commit of its channel to the next LOOPS command for the channel,
+  // and reads as zero otherwise. The status words themselves need no reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q   <= '0;
-      seed_q   <= '0;
-      status_q <= '0;
+      mode_q         <= '0;
+      seed_q         <= '0;
+      status_valid_q <= '0;
     end else begin
       if (commit) begin
-        seed_q[chan_q]   <= 1'b0;
-        status_q[chan_q] <= status_next;
+        seed_q[chan_q]         <= 1'b0;
+        status_valid_q[chan_q] <= 1'b1;
       end
       if (cfg_valid_i) begin
-        mode_q[cfg_chan_i]   <= cfg_i.ctrl[CtrlEnable];
-        seed_q[cfg_chan_i]   <= cfg_i.ctrl[CtrlEnable];
-        status_q[cfg_chan_i] <= '0;
+        mode_q[cfg_chan_i]         <= cfg_i.ctrl[CtrlEnable];
+        seed_q[cfg_chan_i]         <= cfg_i.ctrl[CtrlEnable];
+        status_valid_q[cfg_chan_i] <= 1'b0;
       end
     end
   end
 
-  assign status_o = status_q;
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      status_q[chan_q] <= status_next;
+    end
+  end
+
+  // status read ports, one cycle after the select
+  for (genvar p = 0; p < StatusPorts; p++) begin : g_status_port
+    loop_status_t read_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q <= '0;
+      end else if (32'(status_sel_i[p]) < NumChannels && status_valid_q[status_sel_i[p]]) begin
+        read_q <= status_q[status_sel_i[p]];
+      end else begin
+        read_q <= '0;
+      end
+    end
+
+    assign status_o[p] = read_q;
+  end
 
   // post, tagged with the generation of the dump
   always_comb begin
@@ -270,12 +357,20 @@ module cph_loop #(
   `CPH_ASSERT(LoopTakeOne, take_o |=> !take_o)
   `CPH_ASSERT(LoopPostGen, post_o.valid |-> post_o.gen == gen_i[post_o.chan])
   `CPH_ASSERT(LoopPostMode, post_o.valid |-> mode_q[post_o.chan])
-  `CPH_ASSERT(LoopCoreFree, core_start |-> !core_busy)
+  `CPH_ASSERT(LoopCoreFree, state_read |-> !core_busy)
   `CPH_ASSERT(LoopCoreDoneRun, core_done |-> state_q == LoopRun)
+  `CPH_ASSERT(LoopRamOneUser, $onehot0({cfg_write, fifo_pop, state_read, commit}))
+  // a commit held back by a LOOPS write relies on the core holding its results
+  `CPH_ASSERT(
+      LoopCommitHeld,
+      state_q == LoopCommit && !commit && commit_ok |=> $stable(state_wdata) && $stable
+      ({core_carr_fcw, core_code_fcw, core_coh_valid, core_coh, core_sec_valid, core_sec_phase}))
   `CPH_ASSERT_KNOWN(LoopPostValidKnown, post_o.valid)
   `CPH_ASSERT_KNOWN(LoopTakeKnown, take_o)
 
   `CPH_COVER(LoopPostStale,
              state_q == LoopCommit && !abort_q && mode_q[chan_q] && gen_q != gen_i[chan_q])
+  `CPH_COVER(LoopCommitWaits, state_q == LoopCommit && commit_ok && cfg_write)
+  `CPH_COVER(LoopStartWaits, state_q == LoopStart && cfg_write)
 
 endmodule

@@ -68,12 +68,8 @@ module cph_loop_core
   end
 
   // working registers
-  err_t early_i_q;
-  err_t early_q_q;
   err_t prompt_i_q;
   err_t prompt_q_q;
-  err_t late_i_q;
-  err_t late_q_q;
   logic [31:0] prompt_power_q;
   logic [31:0] early_power_q;
   logic [31:0] late_power_q;
@@ -200,6 +196,29 @@ module cph_loop_core
     return (value < 0) ? 16'(-value) : 16'(value);
   endfunction
 
+  // The tracked sums are turned so that a locked channel lies on I, then scaled, two values a
+  // cycle: the prompt at the load and the early and late sums as their squares are issued.
+  cplx_t scale_source;
+  logic signed [31:0] turned_i;
+  logic signed [31:0] turned_q;
+  err_t scaled_i;
+  err_t scaled_q;
+
+  always_comb begin
+    if (step == CoreSquare && issue[2]) begin
+      scale_source = late_i;
+    end else if (step == CoreSquare && issue[1]) begin
+      scale_source = early_i;
+    end else begin
+      scale_source = prompt_i;
+    end
+    turned_i = (sig == SigL5) ? scale_source.q : scale_source.i;
+    turned_q = (sig == SigL5) ? -scale_source.i : scale_source.q;
+  end
+
+  assign scaled_i = scale(turned_i, sum_shift);
+  assign scaled_q = scale(turned_q, sum_shift);
+
   // multiplier issue, registered into the first multiplier stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,21 +245,13 @@ module cph_loop_core
               mul_a <= prompt_q_q;
               mul_b <= prompt_q_q;
             end
-            3'd2: begin
-              mul_a <= early_i_q;
-              mul_b <= early_i_q;
-            end
-            3'd3: begin
-              mul_a <= early_q_q;
-              mul_b <= early_q_q;
-            end
-            3'd4: begin
-              mul_a <= late_i_q;
-              mul_b <= late_i_q;
+            3'd2, 3'd4: begin
+              mul_a <= scaled_i;
+              mul_b <= scaled_i;
             end
             default: begin
-              mul_a <= late_q_q;
-              mul_b <= late_q_q;
+              mul_a <= scaled_q;
+              mul_b <= scaled_q;
             end
           endcase
         end
@@ -443,23 +454,9 @@ module cph_loop_core
     end
 
     unique case (step)
-      // tracked component, turned so that a locked channel lies on I
       CoreLoad: begin
-        if (sig == SigL5) begin
-          early_i_q  <= scale(early_i.q, sum_shift);
-          early_q_q  <= scale(-early_i.i, sum_shift);
-          prompt_i_q <= scale(prompt_i.q, sum_shift);
-          prompt_q_q <= scale(-prompt_i.i, sum_shift);
-          late_i_q   <= scale(late_i.q, sum_shift);
-          late_q_q   <= scale(-late_i.i, sum_shift);
-        end else begin
-          early_i_q  <= scale(early_i.i, sum_shift);
-          early_q_q  <= scale(early_i.q, sum_shift);
-          prompt_i_q <= scale(prompt_i.i, sum_shift);
-          prompt_q_q <= scale(prompt_i.q, sum_shift);
-          late_i_q   <= scale(late_i.i, sum_shift);
-          late_q_q   <= scale(late_i.q, sum_shift);
-        end
+        prompt_i_q <= scaled_i;
+        prompt_q_q <= scaled_q;
         st_q <= state_i;
         interval_q <= interval;
         rescale_q <= !seed && state_i.long_posted && !state_i.long_sums && interval > 8'd1;
@@ -564,5 +561,6 @@ module cph_loop_core
   `CPH_ASSERT(CoreCordicStartFree, cordic_start |-> !cordic_busy)
   `CPH_ASSERT(CoreRemainderRange, step == CoreSeedSet |-> div_remainder < 32'(SecPeriod))
   `CPH_ASSERT(AmpSeedAfterCordic, mul_valid && mul_tag == TagAmp |-> $past(cordic_done_q))
+  `CPH_ASSERT(CoreSumsHeld, step != CoreIdle |-> $stable({early_i, prompt_i, late_i}))
 
 endmodule

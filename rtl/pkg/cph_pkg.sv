@@ -324,7 +324,7 @@ package cph_pkg;
   } beat_rd_t;
 
   // loop status is read by channel and arrives LoopStatusLatency cycles after the select
-  localparam int unsigned LoopStatusLatency = 2;
+  localparam int unsigned LoopStatusLatency = 1;
 
   localparam int unsigned MarkFlagTic = 0;
   localparam int unsigned MarkFlagPps = 1;

@@ -145,19 +145,22 @@ module tb_host
     end
   end
 
-  loop_status_t [NumChannels-1:0] loop_status;
+  // loop status stand-in, one cycle behind the same select like the loops
+  loop_status_t loop_status_q;
 
-  always_comb begin
-    for (int c = 0; c < NumChannels; c++) begin
-      loop_status[c].cn0        = 16'h0100 + 16'(c);
-      loop_status[c].phase_lock = c[0];
-      loop_status[c].code_lock  = c[1];
-      loop_status[c].bit_sync   = c[2];
-      loop_status[c].sec_sync   = c[3];
-      loop_status[c].fll_on     = c[4];
-      loop_status[c].bit_phase  = 5'(c);
-      loop_status[c].pilot_inv  = c[5];
-      loop_status[c].rsvd       = '1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_status_q <= '0;
+    end else begin
+      loop_status_q.cn0        <= 16'h0100 + 16'(status_sel);
+      loop_status_q.phase_lock <= status_sel[0];
+      loop_status_q.code_lock  <= status_sel[1];
+      loop_status_q.bit_sync   <= status_sel[2];
+      loop_status_q.sec_sync   <= status_sel[3];
+      loop_status_q.fll_on     <= status_sel[4];
+      loop_status_q.bit_phase  <= 5'(status_sel);
+      loop_status_q.pilot_inv  <= status_sel[5];
+      loop_status_q.rsvd       <= '1;
     end
   end
 
@@ -263,7 +266,7 @@ module tb_host
       .loop_cfg_valid_o(loop_cfg_valid),
       .loop_cfg_chan_o (loop_cfg_chan),
       .loop_cfg_o      (host_loop_cfg),
-      .loop_status_i   (loop_status),
+      .loop_status_i   (loop_status_q),
       .tic_cmd_o       (tic_cmd),
       .tic_enable_o    (tic_enable),
       .tic_cfg_o       (host_tic_cfg),

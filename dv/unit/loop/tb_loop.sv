@@ -51,6 +51,8 @@ module tb_loop;
   int hook_steer_delta;
   int record_on;
   int data_seed;
+  int stress_ch;
+  int stress_period;
   logic py_cfg_valid;
   chan_t py_cfg_chan;
   loop_cfg_t py_cfg;
@@ -70,6 +72,7 @@ module tb_loop;
   int hook_state_same;
   int hook_seed_ok;
   int sec_aligned;
+  int port_waits;
   int j_of[NumChannels];
   int t_of[NumChannels];
   coh_e coh_now[NumChannels];
@@ -86,6 +89,8 @@ module tb_loop;
   chan_t cfg_chan;
   loop_cfg_t cfg;
   loop_post_t post;
+  chan_t [1:0] status_sel;
+  loop_status_t [1:0] status_read;
   loop_status_t [NumChannels-1:0] status;
 
   cph_loop #(
@@ -103,8 +108,27 @@ module tb_loop;
     .cfg_chan_i(cfg_chan),
     .cfg_i(cfg),
     .post_o(post),
-    .status_o(status)
+    .status_sel_i(status_sel),
+    .status_o(status_read)
   );
+
+  // The status seen by the checks is a copy swept through both read ports, half the channels
+  // apart, so every entry is at most NumChannels / 2 + 1 cycles old.
+  int sweep;
+  chan_t [1:0] status_sel_q;
+
+  always_comb begin
+    status_sel[0] = chan_t'(sweep);
+    status_sel[1] = chan_t'((sweep + NumChannels / 2) % NumChannels);
+  end
+
+  always @(posedge clk) begin
+    sweep <= (sweep + 1) % NumChannels;
+    status_sel_q <= status_sel;
+    for (int p = 0; p < 2; p++) begin
+      status[status_sel_q[p]] <= status_read[p];
+    end
+  end
 
   // correlator model state
   mbox_entry_t mbox[NumChannels];
@@ -144,9 +168,25 @@ module tb_loop;
   chan_t hook_cfg_chan;
   loop_cfg_t hook_cfg;
 
-  assign cfg_valid = py_cfg_valid || hook_cfg_valid;
-  assign cfg_chan = hook_cfg_valid ? hook_cfg_chan : py_cfg_chan;
-  assign cfg = hook_cfg_valid ? hook_cfg : py_cfg;
+  // LOOPS writes for a channel that never dumps, every stress_period cycles for 20 epochs from
+  // hook_epoch, meet the loop's own accesses to its RAM
+  logic stress_cfg_valid;
+
+  always @(negedge clk) begin
+    stress_cfg_valid = stress_ch >= 0 && epoch_now >= hook_epoch && epoch_now < hook_epoch + 20 &&
+        cycle % stress_period == 0;
+  end
+
+  always @(posedge clk) begin
+    if (dut.cfg_write && (dut.state_q == 3'd2 || dut.state_q == 3'd4)) begin
+      port_waits <= port_waits + 1;
+    end
+  end
+
+  assign cfg_valid = py_cfg_valid || hook_cfg_valid || stress_cfg_valid;
+  assign cfg_chan = hook_cfg_valid ? hook_cfg_chan : stress_cfg_valid ? chan_t'(stress_ch) :
+      py_cfg_chan;
+  assign cfg = hook_cfg_valid ? hook_cfg : stress_cfg_valid ? cfg_saved[0] : py_cfg;
   // the entry is scrambled outside the take cycle, so a copy taken at any other time shows
   always @(take_sel or take) entry = take ? mbox[take_sel] : ~mbox[take_sel];
 
@@ -155,12 +195,16 @@ module tb_loop;
     dump_valid = '0;
     dump_slot = '0;
     hook_cfg_valid = 1'b0;
+    stress_cfg_valid = 1'b0;
     hook_cfg_chan = '0;
     hook_cfg = '0;
     gen = '0;
     loop_mode = '0;
     mbox_flag = '0;
     cycle = 0;
+    sweep = 0;
+    status_sel_q = '0;
+    status = '0;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -371,8 +415,9 @@ module tb_loop;
     busy_cycles <= (dump_valid != '0) ? 0 : busy_cycles + 1;
   end
 
+  // the quiet time also lets the status sweep pass every channel after the last commit
   task automatic wait_idle();
-    @(posedge clk iff (quiet >= 4 || busy_cycles >= IdleTimeout));
+    @(posedge clk iff (quiet >= 4 + NumChannels || busy_cycles >= IdleTimeout));
   endtask
 
   task automatic run();
@@ -397,6 +442,7 @@ module tb_loop;
     hook_posted = 0;
     hook_state_same = 0;
     hook_seed_ok = 0;
+    port_waits = 0;
     dumped = '0;
     seeding = '0;
     rate_true = real'(dopp_rate_mhz) / 1000.0;

@@ -100,7 +100,7 @@ def settings(dut, data_seed, **kw):
                     dopp_rate_mhz=0, code_offset_milli=0, phase_offset_milli=0, data_on=0,
                     l5_data_on=0, nh_on=0, nh_base=0, bit_base=0, steer_on=0,
                     steer_carr_delta=0, steer_code_delta=0, hook_kind=0, hook_ch=0, hook_epoch=0,
-                    hook_delay=0, hook_steer_delta=0, record_on=0)
+                    hook_delay=0, hook_steer_delta=0, record_on=0, stress_ch=-1, stress_period=1)
     defaults.update(kw)
     for name, value in defaults.items():
         getattr(dut, name).value = value
@@ -358,6 +358,27 @@ async def test_off_steer_on(dut):
     dut._log.info(f"off/steer/on mid-processing: {r}")
     assert r["hook_seen"] and not r["hook_posted"] and r["hook_state_same"]
     assert r["hook_seed_ok"] and r["missing_posts"] == 0 and r["bad_takes"] == 0
+
+
+@cocotb.test()
+async def test_loops_meet_processing(dut):
+    """LOOPS writes for a channel without dumps meet the configuration read, the state read
+    and the write-back of the channels in process, which wait for the port."""
+    await reset(dut)
+    epochs = 200
+    channels = 16
+    write_noise(750, epochs, channels=channels)
+    settings(dut, 750, epochs=epochs, channels=channels, sig_mode=lc.SIG_CA,
+             amplitude_milli=int(amplitude(45) * 1000), data_on=1, hook_epoch=40, stress_ch=35,
+             stress_period=3)
+    await load_noise(dut)
+    await loops_on(dut, lc.SIG_CA, channels=range(channels))
+    await run(dut)
+    waits = int(dut.port_waits.value)
+    locked = sum(status_fields(dut, ch)["phase_lock"] for ch in range(channels))
+    dut._log.info(f"LOOPS writes meeting the loop's own accesses: {waits}, {locked}/{channels} locked")
+    assert check_harness(dut, dut._log)
+    assert waits > 0 and locked == channels
 
 
 ROUNDING_EPOCHS = 9000
