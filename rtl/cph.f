@@ -42,4 +42,5 @@ host/cph_host_irq.sv
 host/cph_host_cmd.sv
 host/cph_host_regs.sv
 host/cph_host_ring.sv
+top/cph_top_rec_adapter.sv
 top/cph_top.sv
