@@ -950,7 +950,10 @@ lowest address. Beat 0 is the header.
      - [9:0] G2 initial state
      - zero
 
-Sums are written as [63:32] Q and [31:0] I. Flags by type:
+Sums are written as [63:32] Q and [31:0] I. The loop status of a measurement record (beat 5 and
+flags 12 to 14) is read while the set is being written, after the TIC sample and before the record
+is offered to the ring, so it can be newer than the snapshot values of the same record. Flags by
+type:
 
 .. list-table::
    :header-rows: 1

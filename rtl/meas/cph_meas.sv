@@ -3,34 +3,38 @@
 module cph_meas
   import cph_pkg::*;
 #(
-    parameter  int unsigned NumEngines  = MaxEngines,
-    localparam int unsigned NumChannels = NumEngines * NumSlots
+    parameter int unsigned NumEngines = MaxEngines
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  sample_bus_t                    bus_i,
-    output logic                           tic_next_o,
-    input  logic                           tic_cmd_i,
-    input  logic                           tic_enable_i,
-    input  tic_cfg_t                       tic_cfg_i,
-    input  snap_wr_t     [ NumEngines-1:0] snap_i,
-    input  loop_status_t [NumChannels-1:0] loop_status_i,
-    input  logic                           mark_valid_i,
-    input  mark_t                          mark_i,
-    output logic                           pps_o,
-    output logic                           tic_valid_o,
-    input  logic                           tic_ready_i,
-    output rec_stream_t                    tic_rec_o,
-    output logic                           mark_valid_o,
-    input  logic                           mark_ready_i,
-    output rec_stream_t                    mark_rec_o,
-    output logic                           tic_event_o,
-    output logic                           tic_skip_o,
-    output logic                           mark_event_o,
-    output logic         [           31:0] tic_count_o,
-    output logic         [           31:0] tic_skipped_o,
-    output logic         [           31:0] mark_count_o,
-    output logic         [           31:0] mark_lost_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  sample_bus_t                   bus_i,
+    output logic                          tic_next_o,
+    input  logic                          tic_cmd_i,
+    input  logic                          tic_enable_i,
+    input  tic_cfg_t                      tic_cfg_i,
+    input  snap_wr_t     [NumEngines-1:0] snap_i,
+    output chan_t                         loop_status_sel_o,
+    input  loop_status_t                  loop_status_i,
+    input  logic                          mark_valid_i,
+    input  mark_t                         mark_i,
+    output logic                          pps_o,
+    output logic                          tic_valid_o,
+    output rec_meta_t                     tic_meta_o,
+    input  logic                          tic_ready_i,
+    input  beat_rd_t                      tic_rd_i,
+    output logic         [          63:0] tic_beat_o,
+    output logic                          mark_valid_o,
+    output rec_meta_t                     mark_meta_o,
+    input  logic                          mark_ready_i,
+    input  beat_rd_t                      mark_rd_i,
+    output logic         [          63:0] mark_beat_o,
+    output logic                          tic_event_o,
+    output logic                          tic_skip_o,
+    output logic                          mark_event_o,
+    output logic         [          31:0] tic_count_o,
+    output logic         [          31:0] tic_skipped_o,
+    output logic         [          31:0] mark_count_o,
+    output logic         [          31:0] mark_lost_o
 );
 
   // the samples themselves are not needed here
@@ -99,20 +103,23 @@ module cph_meas
   cph_meas_set #(
       .NumEngines(NumEngines)
   ) u_set (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (set_start),
-      .rx_time_i    (bus_i.rx_time),
-      .index_i      (tic_index),
-      .pps_i        (pps_place),
-      .residual_i   (residual),
-      .skipped_i    (skipped_q),
-      .snap_i       (snap_i),
-      .loop_status_i(loop_status_i),
-      .busy_o       (set_busy),
-      .valid_o      (tic_valid_o),
-      .ready_i      (tic_ready_i),
-      .rec_o        (tic_rec_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (set_start),
+      .rx_time_i   (bus_i.rx_time),
+      .index_i     (tic_index),
+      .pps_i       (pps_place),
+      .residual_i  (residual),
+      .skipped_i   (skipped_q),
+      .snap_i      (snap_i),
+      .status_sel_o(loop_status_sel_o),
+      .status_i    (loop_status_i),
+      .busy_o      (set_busy),
+      .valid_o     (tic_valid_o),
+      .meta_o      (tic_meta_o),
+      .ready_i     (tic_ready_i),
+      .rd_i        (tic_rd_i),
+      .beat_o      (tic_beat_o)
   );
 
   // input time marks
@@ -122,8 +129,10 @@ module cph_meas
       .mark_valid_i(mark_valid_i),
       .mark_i      (mark_i),
       .valid_o     (mark_valid_o),
+      .meta_o      (mark_meta_o),
       .ready_i     (mark_ready_i),
-      .rec_o       (mark_rec_o),
+      .rd_i        (mark_rd_i),
+      .beat_o      (mark_beat_o),
       .event_o     (mark_event_o),
       .count_o     (mark_count_o),
       .lost_o      (mark_lost_o)

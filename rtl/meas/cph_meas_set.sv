@@ -6,20 +6,23 @@ module cph_meas_set
     parameter  int unsigned NumEngines  = MaxEngines,
     localparam int unsigned NumChannels = NumEngines * NumSlots
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           start_i,
-    input  rx_time_t                       rx_time_i,
-    input  logic         [           31:0] index_i,
-    input  logic                           pps_i,
-    input  logic         [           31:0] residual_i,
-    input  logic         [           31:0] skipped_i,
-    input  snap_wr_t     [ NumEngines-1:0] snap_i,
-    input  loop_status_t [NumChannels-1:0] loop_status_i,
-    output logic                           busy_o,
-    output logic                           valid_o,
-    input  logic                           ready_i,
-    output rec_stream_t                    rec_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          start_i,
+    input  rx_time_t                      rx_time_i,
+    input  logic         [          31:0] index_i,
+    input  logic                          pps_i,
+    input  logic         [          31:0] residual_i,
+    input  logic         [          31:0] skipped_i,
+    input  snap_wr_t     [NumEngines-1:0] snap_i,
+    output chan_t                         status_sel_o,
+    input  loop_status_t                  status_i,
+    output logic                          busy_o,
+    output logic                          valid_o,
+    output rec_meta_t                     meta_o,
+    input  logic                          ready_i,
+    input  beat_rd_t                      rd_i,
+    output logic         [          63:0] beat_o
 );
 
   // Snapshots of slot s for the sample on the bus in cycle V arrive in cycle V + s + L with a
@@ -31,8 +34,16 @@ module cph_meas_set
   localparam int unsigned EngWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
   localparam int unsigned MaskBits = 36;
 
+  // Records wait in a short queue while their loop status is fetched, deep enough to offer one
+  // record per cycle.
+  localparam int unsigned QueueDepth = 2 ** $clog2(LoopStatusLatency + 3);
+  localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
+
   if (NumChannels > MaskBits) begin : g_size_check
     $error("the capture mask holds at most 36 channels");
+  end
+  if (LoopStatusLatency < 1) begin : g_latency_check
+    $error("the status fetch takes at least one cycle");
   end
 
   typedef enum logic [1:0] {
@@ -106,22 +117,24 @@ module cph_meas_set
     end
   end
 
-  // snapshot banks
-  // One flop array per engine keeps each under the array size limit. The contents are qualified
-  // by the mask, so they go without reset.
-  logic  [ SlotWidth-1:0] sel_slot_q;
-  snap_t [NumEngines-1:0] bank_read;
+  // snapshot banks, one register file per engine, whose contents are qualified by the mask
+  logic  [NumEngines-1:0] bank_read;
+  slot_t                  bank_slot;
+  snap_t [NumEngines-1:0] bank_rdata;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_bank
-    snap_t [NumSlots-1:0] bank_q;
-
-    always_ff @(posedge clk_i) begin
-      if (take[e]) begin
-        bank_q[snap_i[e].slot] <= snap_i[e].snap;
-      end
-    end
-
-    assign bank_read[e] = bank_q[sel_slot_q];
+    cph_ram_1r1w #(
+        .Width($bits(snap_t)),
+        .Depth(NumSlots)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .re_i   (bank_read[e]),
+        .raddr_i(SlotWidth'(bank_slot)),
+        .rdata_o(bank_rdata[e]),
+        .we_i   (take[e]),
+        .waddr_i(SlotWidth'(snap_i[e].slot)),
+        .wdata_i(snap_i[e].snap)
+    );
 
     `CPH_ASSERT(SnapSlotRange, snap_i[e].valid |-> snap_i[e].slot < SlotWidth'(NumSlots))
   end
@@ -170,27 +183,122 @@ module cph_meas_set
     pick_slot = slot_first[pick_engine];
   end
 
-  // output stages
-  logic                       out_valid_q;
-  rec_stream_t                out_q;
-  logic                       out_load;
-  logic                       sel_valid_q;
-  logic        [EngWidth-1:0] sel_engine_q;
-  chan_t                      sel_chan_q;
-  logic                       sel_load;
-  logic        [         7:0] count_q;
-  logic                       set_done;
+  // record queue
+  typedef struct packed {
+    logic                mark;
+    logic                last;
+    logic [EngWidth-1:0] engine;
+    slot_t               slot;
+    chan_t               chan;
+  } entry_t;
 
-  assign out_load = !out_valid_q || ready_i;
-  assign sel_load = (state_q == SetMark) || ((state_q == SetStream) && (!sel_valid_q || out_load));
-  assign set_done = out_valid_q && ready_i && out_q.last;
+  entry_t [QueueDepth-1:0] entry_q;
+  loop_status_t [QueueDepth-1:0] entry_status_q;
+  logic [QueueDepth-1:0] filled_q;
+  logic [QueuePtrWidth-1:0] wr_ptr_q;
+  logic [QueuePtrWidth-1:0] rd_ptr_q;
+  logic [QueuePtrWidth:0] used_q;
+  logic [7:0] count_q;
+  entry_t head;
+  entry_t mark_entry;
+  entry_t fetch_entry;
+  logic mark_push;
+  logic fetch;
+  logic [QueuePtrWidth-1:0] fetch_ptr;
+  logic pop;
+  logic set_done;
+  slot_mask_t [NumEngines-1:0] pend_left;
+
+  // The first channel is fetched in the cycle of the mark record, so the queue takes two entries
+  // in that cycle. The select goes out in the fetch cycle and the answer comes back
+  // LoopStatusLatency cycles later.
+  logic [LoopStatusLatency-1:0] ask_q;
+  logic [LoopStatusLatency-1:0][QueuePtrWidth-1:0] ask_ptr_q;
+  logic answer;
+  logic [QueuePtrWidth-1:0] answer_ptr;
+
+  assign head = entry_q[rd_ptr_q];
+  assign mark_push = (state_q == SetMark);
+  assign fetch = (state_q inside {SetMark, SetStream}) && pick_valid &&
+      (used_q < (QueuePtrWidth + 1)'(QueueDepth));
+  assign fetch_ptr = wr_ptr_q + QueuePtrWidth'(mark_push);
+  assign pop = valid_o && ready_i;
+  assign set_done = pop && head.last;
+
+  always_comb begin
+    pend_left = pend_q;
+    pend_left[pick_engine][pick_slot] = 1'b0;
+  end
+
+  always_comb begin
+    mark_entry         = '0;
+    mark_entry.mark    = 1'b1;
+    mark_entry.last    = (set_count == 8'd1);
+    fetch_entry        = '0;
+    fetch_entry.last   = (pend_left == '0);
+    fetch_entry.engine = pick_engine;
+    fetch_entry.slot   = pick_slot;
+    fetch_entry.chan   = ChanWidth'(pick_engine) * ChanWidth'(NumSlots) + ChanWidth'(pick_slot);
+  end
 
   always_comb begin
     pend_d = pend_q;
     if (state_q == SetCapture && age_q == AgeWidth'(Window - 1)) begin
       pend_d = mask_d;
-    end else if (sel_load && pick_valid) begin
-      pend_d[pick_engine][pick_slot] = 1'b0;
+    end else if (fetch) begin
+      pend_d = pend_left;
+    end
+  end
+
+  assign status_sel_o = fetch_entry.chan;
+  assign answer = ask_q[LoopStatusLatency-1];
+  assign answer_ptr = ask_ptr_q[LoopStatusLatency-1];
+
+  // entries are qualified by the fill level, so they go without reset
+  always_ff @(posedge clk_i) begin
+    if (mark_push) begin
+      entry_q[wr_ptr_q] <= mark_entry;
+    end
+    if (fetch) begin
+      entry_q[fetch_ptr] <= fetch_entry;
+    end
+    if (answer) begin
+      entry_status_q[answer_ptr] <= status_i;
+    end
+  end
+
+  // beat read, the register file in the first cycle and the beat select in the second
+  logic                        rd_valid_q;
+  beat_t                       rd_beat_q;
+  logic                        rd_mark_q;
+  logic         [EngWidth-1:0] rd_engine_q;
+  chan_t                       rd_chan_q;
+  loop_status_t                rd_status_q;
+  logic         [        63:0] beat_q;
+
+  assign bank_slot = head.slot;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      bank_read[e] = rd_i.valid && !head.mark && (head.engine == EngWidth'(e));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_i.valid) begin
+      rd_beat_q   <= rd_i.beat;
+      rd_mark_q   <= head.mark;
+      rd_engine_q <= head.engine;
+      rd_chan_q   <= head.chan;
+      rd_status_q <= entry_status_q[rd_ptr_q];
     end
   end
 
@@ -219,12 +327,12 @@ module cph_meas_set
   loop_status_t status;
 
   always_comb begin
-    snap              = bank_read[sel_engine_q];
-    status            = loop_status_i[sel_chan_q];
+    snap              = bank_rdata[rd_engine_q];
+    status            = rd_status_q;
 
     meas_hdr          = '0;
     meas_hdr.rtype    = RecMeas;
-    meas_hdr.chan     = sel_chan_q;
+    meas_hdr.chan     = rd_chan_q;
     meas_hdr.flags[0] = snap.slewing;
     meas_hdr.flags[1] = snap.loop_mode;
     meas_hdr.flags[2] = status.phase_lock;
@@ -242,7 +350,18 @@ module cph_meas_set
     meas_rec[6]       = {32'd0, index_q};
   end
 
-  // state and stages
+  // beat out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (rd_valid_q) begin
+      beat_q <= rd_mark_q ? mark_rec[rd_beat_q] : meas_rec[rd_beat_q];
+    end
+  end
+
+  assign beat_o = beat_q;
+
+  // state and queue
   always_comb begin
     state_d = state_q;
     unique case (state_q)
@@ -270,59 +389,75 @@ module cph_meas_set
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= SetIdle;
-      mask_q       <= '0;
-      pend_q       <= '0;
-      count_q      <= '0;
-      sel_valid_q  <= 1'b0;
-      sel_engine_q <= '0;
-      sel_slot_q   <= '0;
-      sel_chan_q   <= '0;
-      out_valid_q  <= 1'b0;
-      out_q        <= '0;
+      state_q   <= SetIdle;
+      mask_q    <= '0;
+      pend_q    <= '0;
+      count_q   <= '0;
+      filled_q  <= '0;
+      wr_ptr_q  <= '0;
+      rd_ptr_q  <= '0;
+      used_q    <= '0;
+      ask_q     <= '0;
+      ask_ptr_q <= '0;
     end else begin
       state_q <= state_d;
       pend_q  <= pend_d;
       if (capturing) begin
         mask_q <= mask_d;
       end
-
-      if (sel_load) begin
-        sel_valid_q <= pick_valid;
-        if (pick_valid) begin
-          sel_engine_q <= pick_engine;
-          sel_slot_q   <= pick_slot;
-          sel_chan_q   <= ChanWidth'(pick_engine) * ChanWidth'(NumSlots) + ChanWidth'(pick_slot);
-        end
+      if (state_q == SetMark) begin
+        count_q <= set_count;
       end
 
-      if (state_q == SetMark) begin
-        count_q     <= set_count;
-        out_valid_q <= 1'b1;
-        out_q.first <= 1'b1;
-        out_q.last  <= (set_count == 8'd1);
-        out_q.count <= set_count;
-        out_q.data  <= mark_rec;
-      end else if (state_q == SetStream && out_load) begin
-        out_valid_q <= sel_valid_q;
-        out_q.first <= 1'b0;
-        out_q.last  <= !pick_valid;
-        out_q.count <= count_q;
-        out_q.data  <= meas_rec;
+      wr_ptr_q <= wr_ptr_q + QueuePtrWidth'(mark_push) + QueuePtrWidth'(fetch);
+      if (pop) begin
+        rd_ptr_q <= rd_ptr_q + QueuePtrWidth'(1);
+      end
+      used_q <= used_q + (QueuePtrWidth + 1)'(mark_push) + (QueuePtrWidth + 1)'(fetch) -
+          (QueuePtrWidth + 1)'(pop);
+
+      if (pop) begin
+        filled_q[rd_ptr_q] <= 1'b0;
+      end
+      if (mark_push) begin
+        filled_q[wr_ptr_q] <= 1'b1;
+      end
+      if (answer) begin
+        filled_q[answer_ptr] <= 1'b1;
+      end
+
+      ask_q[0]     <= fetch;
+      ask_ptr_q[0] <= fetch_ptr;
+      for (int stage = 1; stage < LoopStatusLatency; stage++) begin
+        ask_q[stage]     <= ask_q[stage-1];
+        ask_ptr_q[stage] <= ask_ptr_q[stage-1];
       end
     end
   end
 
   assign busy_o  = (state_q != SetIdle);
-  assign valid_o = out_valid_q;
-  assign rec_o   = out_q;
+  assign valid_o = filled_q[rd_ptr_q];
+
+  always_comb begin
+    meta_o       = '0;
+    meta_o.first = head.mark;
+    meta_o.last  = head.last;
+    meta_o.count = count_q;
+  end
 
   // assertions
   `CPH_ASSERT(StartWhenIdle, start_i |-> state_q == SetIdle)
-  `CPH_ASSERT(OutStable, out_valid_q && !ready_i |=> out_valid_q && $stable(out_q))
-  `CPH_ASSERT(OutOnlyWhenBusy, out_valid_q |-> busy_o)
-  `CPH_ASSERT(MarkSlotFree, state_q == SetMark |-> !out_valid_q && !sel_valid_q)
+  `CPH_ASSUME(ReadWhenValid, rd_i.valid |-> valid_o)
+  `CPH_ASSERT(HeadStable, valid_o && !ready_i |=> valid_o && $stable(meta_o) && $stable(head))
+  `CPH_ASSERT(ValidOnlyWhenBusy, valid_o |-> busy_o)
+  `CPH_ASSERT(QueueInRange, used_q <= (QueuePtrWidth + 1)'(QueueDepth))
+  `CPH_ASSERT(MarkQueueEmpty, mark_push |-> used_q == '0)
+  `CPH_ASSERT(AnswerOnce, answer |-> !filled_q[answer_ptr])
+  `CPH_ASSERT(DoneLast, set_done |-> used_q == (QueuePtrWidth + 1)'(1) && pend_q == '0)
   `CPH_ASSERT(PendOnlyStreaming, (pend_q != '0) |-> state_q inside {SetMark, SetStream})
-  `CPH_ASSERT_KNOWN(ValidKnown, out_valid_q)
+  `CPH_ASSERT_KNOWN(ValidKnown, valid_o)
+
+  `CPH_COVER(QueueFull, !fetch && pick_valid && state_q == SetStream)
+  `CPH_COVER(ReadAtTake, pop && rd_i.valid)
 
 endmodule

@@ -116,17 +116,29 @@ module cph_top
   logic                           loop_cfg_valid;
   chan_t                          loop_cfg_chan;
   loop_cfg_t                      loop_cfg;
-  loop_status_t [NumChannels-1:0] loop_status;
+  loop_status_t                   host_status;
+  chan_t                          meas_status_sel;
+  loop_status_t                   meas_status;
 
   // measurements
   logic                           tic_cmd;
   logic                           tic_enable;
   tic_cfg_t                       tic_cfg;
   logic                           tic_valid;
+  rec_meta_t                      tic_meta;
   logic                           tic_ready;
-  rec_stream_t                    tic_rec;
+  beat_rd_t                       tic_rd;
+  logic         [           63:0] tic_beat;
   logic                           mark_valid;
+  rec_meta_t                      mark_meta;
   logic                           mark_ready;
+  beat_rd_t                       mark_rd;
+  logic         [           63:0] mark_beat;
+  logic                           tic_rec_valid;
+  logic                           tic_rec_ready;
+  rec_stream_t                    tic_rec;
+  logic                           mark_rec_valid;
+  logic                           mark_rec_ready;
   rec_stream_t                    mark_rec;
   logic                           tic_event;
   logic                           tic_skip;
@@ -222,43 +234,77 @@ module cph_top
         .cfg_chan_i  (loop_cfg_chan),
         .cfg_i       (loop_cfg),
         .post_o      (loop_post),
-        .status_o    (loop_status)
+        .status_sel_i({meas_status_sel, status_sel}),
+        .status_o    ({meas_status, host_status})
     );
   end else begin : g_no_loops
     assign loop_sel    = '0;
     assign loop_take   = 1'b0;
     assign loop_post   = '0;
-    assign loop_status = '0;
+    assign host_status = '0;
+    assign meas_status = '0;
   end
 
   cph_meas #(
       .NumEngines(NumEngines)
   ) u_meas (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .bus_i        (bus),
-      .tic_next_o   (tic_next),
-      .tic_cmd_i    (tic_cmd),
-      .tic_enable_i (tic_enable),
-      .tic_cfg_i    (tic_cfg),
-      .snap_i       (snap),
-      .loop_status_i(loop_status),
-      .mark_valid_i (fe_mark_valid),
-      .mark_i       (fe_mark),
-      .pps_o        (pps_o),
-      .tic_valid_o  (tic_valid),
-      .tic_ready_i  (tic_ready),
-      .tic_rec_o    (tic_rec),
-      .mark_valid_o (mark_valid),
-      .mark_ready_i (mark_ready),
-      .mark_rec_o   (mark_rec),
-      .tic_event_o  (tic_event),
-      .tic_skip_o   (tic_skip),
-      .mark_event_o (mark_event),
-      .tic_count_o  (tic_count),
-      .tic_skipped_o(tic_skipped),
-      .mark_count_o (mark_count),
-      .mark_lost_o  (mark_lost)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .bus_i            (bus),
+      .tic_next_o       (tic_next),
+      .tic_cmd_i        (tic_cmd),
+      .tic_enable_i     (tic_enable),
+      .tic_cfg_i        (tic_cfg),
+      .snap_i           (snap),
+      .loop_status_sel_o(meas_status_sel),
+      .loop_status_i    (meas_status),
+      .mark_valid_i     (fe_mark_valid),
+      .mark_i           (fe_mark),
+      .pps_o            (pps_o),
+      .tic_valid_o      (tic_valid),
+      .tic_meta_o       (tic_meta),
+      .tic_ready_i      (tic_ready),
+      .tic_rd_i         (tic_rd),
+      .tic_beat_o       (tic_beat),
+      .mark_valid_o     (mark_valid),
+      .mark_meta_o      (mark_meta),
+      .mark_ready_i     (mark_ready),
+      .mark_rd_i        (mark_rd),
+      .mark_beat_o      (mark_beat),
+      .tic_event_o      (tic_event),
+      .tic_skip_o       (tic_skip),
+      .mark_event_o     (mark_event),
+      .tic_count_o      (tic_count),
+      .tic_skipped_o    (tic_skipped),
+      .mark_count_o     (mark_count),
+      .mark_lost_o      (mark_lost)
+  );
+
+  // beat-read sources to the record streams of cph_host
+  cph_top_rec_adapter u_tic_adapter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .src_valid_i(tic_valid),
+      .src_meta_i (tic_meta),
+      .src_ready_o(tic_ready),
+      .src_rd_o   (tic_rd),
+      .src_beat_i (tic_beat),
+      .valid_o    (tic_rec_valid),
+      .ready_i    (tic_rec_ready),
+      .rec_o      (tic_rec)
+  );
+
+  cph_top_rec_adapter u_mark_adapter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .src_valid_i(mark_valid),
+      .src_meta_i (mark_meta),
+      .src_ready_o(mark_ready),
+      .src_rd_o   (mark_rd),
+      .src_beat_i (mark_beat),
+      .valid_o    (mark_rec_valid),
+      .ready_i    (mark_rec_ready),
+      .rec_o      (mark_rec)
   );
 
   // acquisition
@@ -340,15 +386,15 @@ module cph_top
       .loop_cfg_valid_o(loop_cfg_valid),
       .loop_cfg_chan_o (loop_cfg_chan),
       .loop_cfg_o      (loop_cfg),
-      .loop_status_i   (loop_status),
+      .loop_status_i   (host_status),
       .tic_cmd_o       (tic_cmd),
       .tic_enable_o    (tic_enable),
       .tic_cfg_o       (tic_cfg),
-      .tic_valid_i     (tic_valid),
-      .tic_ready_o     (tic_ready),
+      .tic_valid_i     (tic_rec_valid),
+      .tic_ready_o     (tic_rec_ready),
       .tic_rec_i       (tic_rec),
-      .mark_valid_i    (mark_valid),
-      .mark_ready_o    (mark_ready),
+      .mark_valid_i    (mark_rec_valid),
+      .mark_ready_o    (mark_rec_ready),
       .mark_rec_i      (mark_rec),
       .tic_event_i     (tic_event),
       .tic_skip_i      (tic_skip),

@@ -17,6 +17,9 @@ CMD_SETTLE = 3  # a command in cycle C decides the TIC flag of strobes from C + 
 FIRST_RECORD_LATENCY = 18  # bus valid cycle of the TIC to the first offer of the mark record
 MARK_FIFO_DEPTH = 4
 SET_DRAIN_CYCLES = 500
+REC_BEATS = 8
+REC_READ_LATENCY = 2  # a beat read in cycle k is on the beat output in cycle k + 2
+LOOP_STATUS_LATENCY = 1  # the loop answers a status select in the next cycle
 
 REC_MEAS = 2
 REC_MARK = 4
@@ -94,6 +97,8 @@ class Scenario:
         self.enabled = lambda sample: set(range(NUM_CHANNELS))
         self.ready = lambda k: 1
         self.mark_ready = lambda k: 1
+        # beats the host reads of record n, one a cycle; every beat in order unless a test says
+        self.plan = lambda n: list(range(REC_BEATS))
         self.marks = {}
         self.status_change = {}
 
@@ -116,6 +121,7 @@ class Trace:
         self.mark_records = []
         self.snaps = {}
         self.status_at = []
+        self.selects = []
         self.counters = {}
 
 
@@ -130,22 +136,76 @@ async def reset(dut):
     dut.mark_valid_i.value = 0
     dut.mark_i.value = 0
     dut.tic_ready_i.value = 0
+    dut.tic_rd_i.value = 0
     dut.mark_ready_i.value = 0
+    dut.mark_rd_i.value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
     for _ in range(4):
         await FallingEdge(dut.clk_i)
 
 
-def decode_stream(value):
-    data = value & ((1 << 512) - 1)
-    beats = [(data >> (64 * i)) & MASK64 for i in range(8)]
-    return {
-        "beats": beats,
-        "count": (value >> 512) & 0xFF,
-        "last": (value >> 520) & 1,
-        "first": (value >> 521) & 1,
-    }
+def decode_meta(value):
+    return {"count": value & 0xFF, "last": (value >> 8) & 1, "first": (value >> 9) & 1}
+
+
+class Reader:
+    """Host side of a beat-read record source. It reads the beats that plan(n) lists for record
+    n, one a cycle from the cycle the record is offered, and takes the record in the cycle of its
+    last read or later, when ready(k) allows. A record is complete when its last beat is back."""
+
+    def __init__(self, ready, plan):
+        self.ready = ready
+        self.plan = plan
+        self.taken = 0
+        self.head = None
+        self.inflight = []
+        self.records = []
+
+    def step(self, k, valid, meta, beat):
+        """Outputs of cycle k in, read request and ready of cycle k out."""
+        for record, index in [(r, i) for c, r, i in self.inflight if c == k]:
+            record["beats"][index] = beat
+        self.inflight = [item for item in self.inflight if item[0] != k]
+        if self.head is not None:
+            assert valid, f"cycle {k}: valid dropped before the take"
+            assert meta == self.head["meta"], f"cycle {k}: meta changed before the take"
+        elif valid:
+            self.head = {"meta": meta, "beats": {}, "offer": k, "reads": list(self.plan(self.taken))}
+        read = None
+        take = False
+        if self.head is not None:
+            if self.head["reads"]:
+                read = self.head["reads"].pop(0)
+                self.inflight.append((k + REC_READ_LATENCY, self.head, read))
+            if not self.head["reads"] and self.ready(k):
+                take = True
+                self.head["take"] = k
+                self.records.append(self.head)
+                self.head = None
+                self.taken += 1
+        return read, take
+
+    def complete(self, record):
+        return all(r is not record for _, r, _ in self.inflight)
+
+
+def shuffled_plan(seed):
+    """Every beat once in a random order, with up to two beats read again."""
+
+    def plan(n):
+        rng = random.Random(seed * 100003 + n)
+        beats = list(range(REC_BEATS))
+        rng.shuffle(beats)
+        for _ in range(rng.randrange(3)):
+            beats.insert(rng.randrange(len(beats) + 1), rng.randrange(REC_BEATS))
+        return beats
+
+    return plan
+
+
+def drive_read(port, read):
+    port.value = 0 if read is None else (1 << 3) | read
 
 
 async def run(dut, sc):
@@ -156,15 +216,16 @@ async def run(dut, sc):
     bus = 0
     pending_snaps = {}
     status = [random_status(sc.rng) for _ in range(NUM_CHANNELS)]
-    current_set = None
+    answer = 0
+    tic_host = Reader(sc.ready, sc.plan)
+    mark_host = Reader(sc.mark_ready, lambda n: list(range(REC_BEATS)))
     sample_index = 0
     dut.rst_ni.value = 1
     for k in range(sc.cycles):
         if k > 0:
             await FallingEdge(dut.clk_i)
 
-        # outputs of this cycle
-        ready = sc.ready(k)
+        # outputs of this cycle, and the host's reads and takes
         valid = int(dut.tic_valid_o.value)
         trace.pps.append(int(dut.pps_o.value))
         if int(dut.tic_event_o.value):
@@ -172,26 +233,26 @@ async def run(dut, sc):
         if int(dut.tic_skip_o.value):
             trace.skips.append(k)
         if valid:
-            rec = decode_stream(int(dut.tic_rec_o.value))
             trace.offers.append(k)
-            if ready:
-                if rec["first"]:
-                    current_set = {"records": [], "take_cycles": []}
-                current_set["records"].append(rec)
-                current_set["take_cycles"].append(k)
-                if rec["last"]:
-                    trace.sets.append(current_set)
-                    current_set = None
-        if int(dut.mark_valid_o.value) and sc.mark_ready(k):
-            trace.mark_records.append((k, decode_stream(int(dut.mark_rec_o.value))))
+        read, take = tic_host.step(k, valid, decode_meta(int(dut.tic_meta_o.value)), int(dut.tic_beat_o.value))
+        drive_read(dut.tic_rd_i, read)
+        dut.tic_ready_i.value = int(take)
+        read, take = mark_host.step(
+            k, int(dut.mark_valid_o.value), decode_meta(int(dut.mark_meta_o.value)), int(dut.mark_beat_o.value)
+        )
+        drive_read(dut.mark_rd_i, read)
+        dut.mark_ready_i.value = int(take)
 
-        # inputs of this cycle
+        # loop status: the answer to the select of the last cycle, from the status of that cycle
         if k in sc.status_change:
             status = [random_status(sc.rng) for _ in range(NUM_CHANNELS)]
         trace.status_at.append(status)
-        dut.loop_status_i.value = sum(status_word(status[c]) << (32 * c) for c in range(NUM_CHANNELS))
-        dut.tic_ready_i.value = ready
-        dut.mark_ready_i.value = sc.mark_ready(k)
+        select = int(dut.loop_status_sel_o.value)
+        trace.selects.append(select)
+        dut.loop_status_i.value = answer
+        answer = status_word(status[select]) if select < NUM_CHANNELS else 0
+
+        # inputs of this cycle
         if k in sc.cmds:
             enable, cfg = sc.cmds[k]
             dut.tic_cmd_i.value = 1
@@ -233,6 +294,28 @@ async def run(dut, sc):
                     pending_snaps[at][e] = (s, snap)
             rx += 1
             sample_index += 1
+
+    # sets from the taken records, each complete once its last beat is back
+    current_set = None
+    for record in tic_host.records:
+        if not tic_host.complete(record):
+            break
+        meta = record["meta"]
+        if meta["first"]:
+            current_set = {"records": [], "take_cycles": [], "offer_cycles": []}
+        if current_set is None:
+            continue
+        current_set["records"].append({"beats": record["beats"], **meta})
+        current_set["take_cycles"].append(record["take"])
+        current_set["offer_cycles"].append(record["offer"])
+        if meta["last"]:
+            trace.sets.append(current_set)
+            current_set = None
+    trace.mark_records = [
+        (record["take"], {"beats": [record["beats"][b] for b in range(REC_BEATS)], **record["meta"]})
+        for record in mark_host.records
+        if mark_host.complete(record)
+    ]
 
     trace.counters = {
         "tic_count": int(dut.tic_count_o.value),
@@ -300,7 +383,9 @@ def expected_pps(sc, tics):
     return level, [r for r, _ in rises]
 
 
-def expected_set(t, enabled, snaps, status_for, skipped_before):
+def expected_set(t, enabled, snaps, status_options, skipped_before):
+    """Records of the set, each as the list of beat lists it may hold, one per loop status that
+    its channel may have been read with."""
     v = t["strobe"] + 1
     mask = sum(1 << ch for ch in enabled)
     count = 1 + len(enabled)
@@ -318,29 +403,31 @@ def expected_set(t, enabled, snaps, status_for, skipped_before):
         0,
         0,
     ]
-    records = [mark]
+    records = [[mark]]
     for position, ch in enumerate(sorted(enabled)):
         snap = snaps[(v, ch)]
-        st = status_for(position)[ch]
-        flags = (
-            snap["slewing"]
-            | (snap["loop_mode"] << 1)
-            | (st["phase_lock"] << 2)
-            | (st["code_lock"] << 3)
-            | ((st["bit_sync"] | st["sec_sync"]) << 4)
-        )
-        records.append(
-            [
-                header(REC_MEAS, ch, flags, snap["epoch"]),
-                t["rx"],
-                (snap["chip"] << 32) | snap["code_frac"],
-                (snap["carr_cycles"] << 32) | snap["carr_phase"],
-                (snap["code_fcw"] << 32) | snap["carr_fcw"],
-                status_word(st),
-                t["index"],
-                0,
-            ]
-        )
+        candidates = []
+        for st in status_options(position, ch):
+            flags = (
+                snap["slewing"]
+                | (snap["loop_mode"] << 1)
+                | (st["phase_lock"] << 2)
+                | (st["code_lock"] << 3)
+                | ((st["bit_sync"] | st["sec_sync"]) << 4)
+            )
+            candidates.append(
+                [
+                    header(REC_MEAS, ch, flags, snap["epoch"]),
+                    t["rx"],
+                    (snap["chip"] << 32) | snap["code_frac"],
+                    (snap["carr_cycles"] << 32) | snap["carr_phase"],
+                    (snap["code_fcw"] << 32) | snap["carr_fcw"],
+                    status_word(st),
+                    t["index"],
+                    0,
+                ]
+            )
+        records.append(candidates)
     return records, count
 
 
@@ -376,21 +463,30 @@ def check_run(dut, sc, trace, check_pps=True):
             busy_until = sc.cycles
             continue
         enabled = sc.enabled(sample_of[t["strobe"]])
-        # a measurement record reads the loop status in the cycle the record before it is taken
-        takes = observed["take_cycles"]
+        # A measurement record holds the status that the loop gave for a select of its channel
+        # made after the TIC, early enough for the answer to be in before the record is offered.
+        offers = observed["offer_cycles"]
 
-        def status_for(position, takes=takes):
-            return trace.status_at[takes[min(position, len(takes) - 1)]]
+        def status_options(position, ch, offers=offers, v=v):
+            offer = offers[min(position + 1, len(offers) - 1)]
+            options = []
+            for c in range(v, offer - LOOP_STATUS_LATENCY):
+                if trace.selects[c] == ch and trace.status_at[c][ch] not in options:
+                    options.append(trace.status_at[c][ch])
+            return options
 
-        records, count = expected_set(t, enabled, trace.snaps, status_for, skipped)
+        records, count = expected_set(t, enabled, trace.snaps, status_options, skipped)
         got_records = [r["beats"] for r in observed["records"]]
-        if got_records != records:
-            for i, (g, w) in enumerate(zip(got_records, records)):
-                if g != w:
-                    errors.append(f"TIC {t['index']} record {i}: got {[hex(x) for x in g]}, want {[hex(x) for x in w]}")
-                    break
-            if len(got_records) != len(records):
-                errors.append(f"TIC {t['index']}: {len(got_records)} records, expected {len(records)}")
+        for i, (g, candidates) in enumerate(zip(got_records, records)):
+            if not candidates:
+                errors.append(f"TIC {t['index']} record {i}: its channel was never selected before the record")
+                break
+            if not any(all(w[b] == value for b, value in g.items()) for w in candidates):
+                got = {b: hex(value) for b, value in sorted(g.items())}
+                errors.append(f"TIC {t['index']} record {i}: got {got}, want {[hex(x) for x in candidates[-1]]}")
+                break
+        if len(got_records) != len(records):
+            errors.append(f"TIC {t['index']}: {len(got_records)} records, expected {len(records)}")
         if any(r["count"] != count for r in observed["records"]):
             errors.append(f"TIC {t['index']}: count field wrong")
         if observed["records"][0]["first"] != 1 or any(r["first"] for r in observed["records"][1:]):
@@ -459,12 +555,13 @@ async def skip_when_busy(dut):
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def capture_mask_missing_slots(dut):
-    sc = Scenario(203, 12000)
+    sc = Scenario(203, 24000)
     sc.regular_strobes(10, spacing=(9, 10))
     sc.latency = [0, 8, 3, 5]
+    sc.plan = shuffled_plan(2032)
     masks = []
     rng = random.Random(2031)
-    for _ in range(2000):
+    for _ in range(2600):
         kind = rng.randrange(5)
         if kind == 0:
             masks.append(set())
@@ -570,6 +667,8 @@ async def streaming_back_to_back(dut):
     sc = Scenario(206, 1500)
     sc.regular_strobes(10)
     sc.cmds[3] = (1, {"period": 40, "start": 0})
+    # the host reads one beat of each record, in the cycle it takes the record
+    sc.plan = lambda n: [n % REC_BEATS]
     await reset(dut)
     trace = await run(dut, sc)
     check_run(dut, sc, trace)
@@ -590,14 +689,19 @@ async def input_marks(dut):
     await reset(dut)
     trace = await run(dut, sc)
 
-    # model: every mark gets the next index, one that finds the FIFO full is lost
+    # model: every mark gets the next index, one that finds the FIFO full is lost, and the host
+    # takes a record once it has read its eight beats, one a cycle
     fifo = []
     lost = 0
     taken = []
+    reads = 0
     for k in range(sc.cycles):
         full = len(fifo) >= MARK_FIFO_DEPTH
-        if fifo and sc.mark_ready(k):
-            taken.append(fifo.pop(0))
+        if fifo:
+            reads = min(reads + 1, REC_BEATS)
+            if reads == REC_BEATS and sc.mark_ready(k):
+                taken.append(fifo.pop(0))
+                reads = 0
         if k in sc.marks:
             index = mark_cycles.index(k)
             if full:
@@ -630,6 +734,7 @@ async def open_during_set(dut):
     rng = random.Random(2081)
     stalls = {k for k in range(sc.cycles) if rng.random() < 0.3}
     sc.ready = lambda k: int(k not in stalls)
+    sc.plan = shuffled_plan(2082)
     await reset(dut)
     trace = await run(dut, sc)
     check_run(dut, sc, trace)
