@@ -436,7 +436,7 @@ Global registers
      - ``CTRL``
      - RW
      - 0
-     - [0] ring enable. Writing 1 while it is 0 resets the write index, the issue pointer and the sequence number and clears a ring stop
+     - [0] ring enable. Writing 1 while it is 0 or while the ring is stopped restarts the ring (see `The ring`_)
    * - 0x008
      - ``STATUS``
      - W1C
@@ -491,7 +491,7 @@ Global registers
      - ``RING_RD``
      - RW
      - 0
-     - read index, written by firmware after it has consumed records
+     - read index, written by firmware after it has consumed records. Set to 0 when the ring restarts
    * - 0x034
      - ``COAL_THRESHOLD``
      - RW
@@ -973,11 +973,26 @@ The mailbox
 ~~~~~~~~~~~
 
 Each channel has one mailbox entry. A dump writes the entry and sets its record flag when record
-enable is set, and its loop flag when the channel is in loop mode. The record writer copies the whole
-entry into its own buffer and clears the record flag in one cycle before the burst is issued, so a later
-dump can never mix into a record on the bus. If the record flag is still set when the channel dumps
-again, the older record is lost, the new dump record carries the ``lost`` flag, and ``LOST`` and the
-dump-lost status bit count it. The loops still receive the new dump.
+enable is set, and its loop flag when the channel is in loop mode. The entries of an engine are held
+in a register file with one write port, one read port and ten rows, one for each slot and a spare.
+An entry holds what its two readers need: the epoch count, the flags, the receiver time, the FCWs in
+effect from the epoch sample, the generation and the six sums.
+
+The record writer reads a dump record one beat per cycle, with beat 0 in the cycle in which it
+accepts the record, and the record counts as taken from that first read. A dump of the same channel
+that lands in the cycle of the first read or during the read is written into the spare row, and the
+row being read becomes the spare once the record is taken, so a later dump can never mix into a
+record. Such a dump is not a loss, and its record flag stays set after the take. If the record flag
+is still set when the channel dumps again and no read of the record has begun, the older record is
+lost, the new dump record carries the ``lost`` flag, and ``LOST`` and the dump-lost status bit count
+it. A record that the ring drops is taken without a read. The loops still receive the new dump.
+
+The two readers share the read port instead of keeping two copies of the sums. A record beat read
+is registered before it reaches the register file, so its beat returns two cycles after the read and
+the port is known to be busy one cycle ahead. The loops read the whole entry only in a cycle in which
+no record read holds the port of any engine, and capture it one cycle after their read. A record holds
+the port for eight cycles, so a loop read waits eight cycles for each dump record written back to
+back, at most 36 records after one sample.
 
 The ring
 ~~~~~~~~
@@ -993,6 +1008,13 @@ then dump records, which are served round robin over the engines and lowest slot
 A record that finds the ring full, disabled or stopped is dropped and counted by type. A TIC set is
 checked for room at its first record and is dropped whole if it does not fit.
 
+The room is taken from ``RING_RD`` as it was two cycles earlier, because the free count is computed in
+two register stages. A record that does not fit waits up to two cycles after a ``RING_RD`` write for
+the new value before it is dropped. Writes during that wait do not extend it, so records keep moving
+when firmware writes ``RING_RD`` in every APB access. While the ring is enabled, firmware moves
+``RING_RD`` only towards ``RING_WR``. A value behind the previous one can let a record overwrite a
+slot that firmware has just declared unread.
+
 An SLVERR or DECERR response stops the issue of new bursts. The outstanding responses are drained.
 The failing record and every record issued after it are counted as dropped by type, the rest of a TIC
 set in progress is dropped, and the issue pointer returns to the write index. Records of that set that
@@ -1000,6 +1022,13 @@ landed before the error are never made visible and are not counted. Records offe
 drains are held until the ring is stopped and then dropped. The ring stays stopped,
 with the ring-error status bit set, until firmware clears that bit and writes ``CTRL`` bit 0 to 1
 again (after a 0 or directly).
+
+Every SLVERR or DECERR response sets the ring-error bit, including the responses drained after the
+first, so the bit can set again after firmware has cleared it. The restart waits until no burst is
+outstanding, and an error response in that time cancels it and leaves the ring stopped. The restart
+sets ``RING_WR``, ``RING_RD``, the unread count, the issue pointer and the sequence number to 0 and
+clears the drop counters. A ``RING_RD`` write between the ``CTRL`` write and the restart is
+overwritten. With no burst outstanding the restart follows the ``CTRL`` write by one cycle.
 
 Requests that meet
 ------------------
@@ -1020,10 +1049,14 @@ Requests that meet
      - the loop post is dropped
    * - OPEN or CLOSE and an in-flight visit of the same slot
      - the in-flight visit is discarded. The next visit that sees the command restarts or stops the slot
-   * - a dump and the record writer's copy of the same mailbox entry
-     - the copy gets the old entry and the dump writes the new entry with its flag set
-   * - a dump and the loops' copy of the same mailbox entry
-     - as for the record writer
+   * - a dump and the record writer's first beat read of the same mailbox entry
+     - the record gets the old entry and the dump writes the new entry into the spare row with its flag set
+   * - a dump and a later beat read of the same record
+     - as for the first read. The flag stays set after the take
+   * - a dump and the loops' read of the same mailbox entry
+     - the loops get the old entry and the new dump queues the channel for the loops again
+   * - a record beat read and a loop read of one entry
+     - both get the same entry. The loop read uses the port in that cycle and the record read, which is registered, in the next
    * - a TIC sample while the previous set is still in the record path
      - the TIC is skipped and counted, the PPS is still placed
    * - OPEN or CLOSE while a TIC set is being written
@@ -1034,6 +1067,10 @@ Requests that meet
      - the read returns the status before the update
    * - a write of ``RING_RD`` and the coalescing timer expiring
      - the timer restarts and the record bit is not set in that cycle by the timer
+   * - a write of ``RING_RD`` and the ring restart
+     - ``RING_RD`` is set to 0
+   * - an SLVERR or DECERR response and the ``CTRL`` write that enables the ring
+     - the ring stays stopped with the ring-error bit set
    * - an ACQ command and a running search
      - the command is rejected with the busy error
    * - a TIC command and a TIC sample

@@ -52,16 +52,19 @@ its properties also run as concurrent assertions in Verilator.
        ``WriteHasRecord``); ``RING_WR`` passes a record only after the OKAY of its own burst
        (``WrAfterOkay``, ``WrMovesOnOkay``); a TIC set becomes visible whole or not at all, also
        after an SLVERR inside it (``SetWhole``). While the memory keeps up (ready channels, each
-       response within 8 cycles, ``RING_RD`` written at most every third cycle), an offered record is
-       accepted or dropped after at most 29 cycles of waiting and its burst address is on the bus
-       within 4 cycles of acceptance (``DecideBound``, ``IssueBound``).
+       response within 8 cycles, ``RING_RD`` written in any APB access), an offered record is
+       accepted or dropped after at most 29 cycles of waiting, not counting the eight cycles in
+       which the record before it is read, and its burst address is on the bus within 4 cycles of
+       acceptance (``DecideBound``, ``IssueBound``).
      - unbounded by k-induction (smtbmc with bitwuzla) at depth 4 at ring sizes 8 and 4 with
-       fourteen helper invariants, and the bounds at depth 31 with those invariants assumed. The
+       sixteen helper invariants, and the bounds at depth 31 with those invariants assumed. The
        cover task reaches a three-record TIC set made visible and an SLVERR inside a set.
 
 The record harness varies only the tag, type, channel, flags, sequence and beat-index fields of a
-record, and resets only at the start. Its firmware model clears ``RING_RD`` before it enables the
-ring.
+record, and resets only at the start. Its sources return each beat two cycles after its read, a
+source that was not read returns the beat with its tag inverted, and a mailbox entry may change
+until the first beat read of its record. Its firmware model clears ``RING_RD`` before it enables
+the ring and writes the same value again until the first record of the new period.
 
 Scenarios
 ---------
@@ -109,6 +112,12 @@ Scenarios
    * - A dump finds the record flag still set, so the older dump record is lost
      - ``corr::test_take_racing_dump``
      - ``dump_record_lost`` (``cph_corr_mbox``)
+   * - A dump lands while the record writer reads the same entry and goes to the spare row
+     - ``corr::test_two_readers``
+     - ``dump_during_read`` (``cph_corr_mbox``)
+   * - The record writer and the loops start to read one mailbox entry in the same cycle
+     - ``corr::test_two_readers``
+     - ``readers_same_slot`` (``cph_corr_mbox``)
    * - A loop post of an old generation is dropped by the correlator
      - ``corr::test_loop_posts``
      - ``loop_post_stale`` (``cph_corr_cmd``)
@@ -148,6 +157,15 @@ Scenarios
    * - Responses still outstanding after the error are drained and counted as dropped
      - ``host::test_error_in_tic_set``, ``top::test_error_in_tic_set``
      - ``ErrorDrain`` (``cph_host_ring``)
+   * - Firmware writes ``RING_RD`` in every APB access while dump, TIC and acquisition records flow
+     - ``host::test_ring_rd_every_access``, ``top::test_ring_rd_every_access``, ``host::ring``
+     -
+   * - Enabling the ring sets ``RING_WR``, ``RING_RD`` and the unread count to 0
+     - ``host::test_enable_clears_indices``
+     -
+   * - An error response drained after firmware cleared the ring-error bit sets it again and cancels a waiting enable
+     - ``host::test_error_after_clear``
+     -
    * - The unread count reaches the coalescing threshold before the timeout
      - ``host::test_coalescing``, ``top::test_coalescing``
      - ``CoalesceThreshold`` (``cph_host_irq``)

@@ -101,14 +101,16 @@ module cph_top
   chan_status_t                   chan_status;
   logic         [NumChannels-1:0] rec_pending;
   chan_t                          rec_sel;
+  beat_rd_t                       rec_rd;
+  logic         [           63:0] rec_beat;
   logic                           rec_take;
-  mbox_entry_t                    rec_entry;
   logic         [ NumEngines-1:0] loop_dump_valid;
   slot_t        [ NumEngines-1:0] loop_dump_slot;
   logic         [NumChannels-1:0] loop_pending;
   chan_t                          loop_sel;
   logic                           loop_take;
-  mbox_entry_t                    loop_entry;
+  logic                           loop_ready;
+  mbox_loop_t                     loop_entry;
   snap_wr_t     [ NumEngines-1:0] snap;
   logic                           dump_lost;
 
@@ -134,12 +136,6 @@ module cph_top
   logic                           mark_ready;
   beat_rd_t                       mark_rd;
   logic         [           63:0] mark_beat;
-  logic                           tic_rec_valid;
-  logic                           tic_rec_ready;
-  rec_stream_t                    tic_rec;
-  logic                           mark_rec_valid;
-  logic                           mark_rec_ready;
-  rec_stream_t                    mark_rec;
   logic                           tic_event;
   logic                           tic_skip;
   logic                           mark_event;
@@ -155,8 +151,10 @@ module cph_top
   acq_status_t                    acq_status;
   logic                           acq_done;
   logic                           acq_valid;
+  rec_meta_t                      acq_meta;
+  beat_rd_t                       acq_rd;
+  logic         [           63:0] acq_beat;
   logic                           acq_ready;
-  rec_stream_t                    acq_rec;
 
   cph_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -205,13 +203,15 @@ module cph_top
       .status_o         (chan_status),
       .rec_pending_o    (rec_pending),
       .rec_sel_i        (rec_sel),
+      .rec_rd_i         (rec_rd),
       .rec_take_i       (rec_take),
-      .rec_entry_o      (rec_entry),
+      .rec_beat_o       (rec_beat),
       .loop_dump_valid_o(loop_dump_valid),
       .loop_dump_slot_o (loop_dump_slot),
       .loop_pending_o   (loop_pending),
       .loop_sel_i       (loop_sel),
       .loop_take_i      (loop_take),
+      .loop_ready_o     (loop_ready),
       .loop_entry_o     (loop_entry),
       .snap_o           (snap),
       .dump_lost_o      (dump_lost)
@@ -226,6 +226,7 @@ module cph_top
         .rst_ni      (rst_n),
         .dump_valid_i(loop_dump_valid),
         .dump_slot_i (loop_dump_slot),
+        .take_ready_i(loop_ready),
         .take_sel_o  (loop_sel),
         .take_o      (loop_take),
         .entry_i     (loop_entry),
@@ -280,33 +281,6 @@ module cph_top
       .mark_lost_o      (mark_lost)
   );
 
-  // beat-read sources to the record streams of cph_host
-  cph_top_rec_adapter u_tic_adapter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .src_valid_i(tic_valid),
-      .src_meta_i (tic_meta),
-      .src_ready_o(tic_ready),
-      .src_rd_o   (tic_rd),
-      .src_beat_i (tic_beat),
-      .valid_o    (tic_rec_valid),
-      .ready_i    (tic_rec_ready),
-      .rec_o      (tic_rec)
-  );
-
-  cph_top_rec_adapter u_mark_adapter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .src_valid_i(mark_valid),
-      .src_meta_i (mark_meta),
-      .src_ready_o(mark_ready),
-      .src_rd_o   (mark_rd),
-      .src_beat_i (mark_beat),
-      .valid_o    (mark_rec_valid),
-      .ready_i    (mark_rec_ready),
-      .rec_o      (mark_rec)
-  );
-
   // acquisition
   if (EnableAcq) begin : g_acq
     cph_acq #(
@@ -321,14 +295,17 @@ module cph_top
         .status_o   (acq_status),
         .done_o     (acq_done),
         .rec_valid_o(acq_valid),
-        .rec_ready_i(acq_ready),
-        .rec_o      (acq_rec)
+        .rec_meta_o (acq_meta),
+        .rec_rd_i   (acq_rd),
+        .rec_beat_o (acq_beat),
+        .rec_ready_i(acq_ready)
     );
   end else begin : g_no_acq
     assign acq_status = '0;
     assign acq_done   = 1'b0;
     assign acq_valid  = 1'b0;
-    assign acq_rec    = '0;
+    assign acq_meta   = '0;
+    assign acq_beat   = '0;
   end
 
   cph_host #(
@@ -380,8 +357,9 @@ module cph_top
       .status_i        (chan_status),
       .rec_pending_i   (rec_pending),
       .rec_sel_o       (rec_sel),
+      .rec_rd_o        (rec_rd),
+      .rec_beat_i      (rec_beat),
       .rec_take_o      (rec_take),
-      .rec_entry_i     (rec_entry),
       .dump_lost_i     (dump_lost),
       .loop_cfg_valid_o(loop_cfg_valid),
       .loop_cfg_chan_o (loop_cfg_chan),
@@ -390,12 +368,15 @@ module cph_top
       .tic_cmd_o       (tic_cmd),
       .tic_enable_o    (tic_enable),
       .tic_cfg_o       (tic_cfg),
-      .tic_valid_i     (tic_rec_valid),
-      .tic_ready_o     (tic_rec_ready),
-      .tic_rec_i       (tic_rec),
-      .mark_valid_i    (mark_rec_valid),
-      .mark_ready_o    (mark_rec_ready),
-      .mark_rec_i      (mark_rec),
+      .tic_valid_i     (tic_valid),
+      .tic_meta_i      (tic_meta),
+      .tic_rd_o        (tic_rd),
+      .tic_beat_i      (tic_beat),
+      .tic_ready_o     (tic_ready),
+      .mark_valid_i    (mark_valid),
+      .mark_rd_o       (mark_rd),
+      .mark_beat_i     (mark_beat),
+      .mark_ready_o    (mark_ready),
       .tic_event_i     (tic_event),
       .tic_skip_i      (tic_skip),
       .mark_event_i    (mark_event),
@@ -409,8 +390,9 @@ module cph_top
       .acq_status_i    (acq_status),
       .acq_done_i      (acq_done),
       .acq_valid_i     (acq_valid),
+      .acq_rd_o        (acq_rd),
+      .acq_beat_i      (acq_beat),
       .acq_ready_o     (acq_ready),
-      .acq_rec_i       (acq_rec),
       .rx_time_i       (bus.rx_time),
       .overrun_i       (overrun),
       .agc_window_o    (agc_window),
@@ -425,6 +407,10 @@ module cph_top
   // read channels unused
   logic unused_read;
   assign unused_read = ^{arready_i, rid_i, rdata_i, rresp_i, rlast_i, rvalid_i, loop_pending};
+
+  // time-mark and acquisition records are single, so the host takes no meta from their sources
+  logic unused_meta;
+  assign unused_meta = ^{mark_meta, acq_meta};
 
   assign arid_o    = '0;
   assign araddr_o  = '0;

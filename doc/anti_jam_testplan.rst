@@ -1,0 +1,171 @@
+Anti-jam front end verification plan
+====================================
+
+``cph_aj_top`` is verified as a whole by the testbench under ``dv/aj/top`` against the NumPy model
+under ``dv/aj/model``. Both were written from :doc:`anti_jam` and the top's port list alone. The model
+works at frame level and is bit-exact for every output sample, gain code, ``z0``, envelope, engage
+state, dwell, event record, counter and statistics set. Every stage processes the sample that the
+specification assigns to it in each frame, with the configuration active in that frame, so a commit
+reaches the input stage, the blanker, each notch section and the gain stage at different samples
+exactly as the hardware does.
+
+The SystemVerilog top ``tb_aj`` plays ADC samples from a memory file with a gap per strobe, so any
+spacing, gap or overrun is one word of the file. A sequencer plays scheduled APB accesses from a
+second file, each with its setup phase in a chosen cycle, and logs its completion cycle, read data
+and ``pslverr_o``. Every output strobe is logged with its cycle and data, and every change of
+``irq_o`` with its cycle. Python writes the files, starts the run, and reads the logs once at the
+end. Directed register accesses use cocotbext-apb or drive the pins. All tests run on Verilator with
+``--assert``, on fixed seeds, and take expected values from the model only.
+
+``make -C dv/aj/top`` runs the model checks with pytest and then the three test modules. The
+switches follow the engine's testbenches (``BUILD_DIR``, ``COVERAGE=1``).
+
+Timing rules the checks use
+---------------------------
+
+A register that the specification updates in cycle *X* holds the new value from cycle *X* + 1, as a
+frame pulse raised in cycle *a* + 1 is high in that cycle. A commit or ``STATS_WINDOW`` write whose
+access phase is in cycle *W* applies from the first frame whose accepted strobe is in a cycle after
+*W*.
+
+A commit takes the values staged by the end of the cycle of its frame's strobe, so a staging write
+whose access phase is in that cycle still counts. A read returns the value its register holds in the
+setup cycle. The specification fixes the cycle of the statistics latch, of ``STATS_READY``, of
+``BLANK_FRAC`` and of the output strobe, and the tests check those to the cycle. The live values (``STATE``, the event registers, ``ENGAGE``, ``RELEASE``,
+``CONTINUOUS``, ``OVERRUN``) are updated within their frame at a cycle the specification leaves
+open. A read of one of them is therefore checked against the model's state after each frame whose
+strobe lies in the 36 cycles before the access, and the sticky bits against what must and what may
+be set since the last clear.
+
+Testbench assertions
+--------------------
+
+``tb_aj`` carries its own reference of the strobe rule, including the two-edge release of the
+internal reset, and counts assertion failures, which every test checks at its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - assertion
+     - property
+   * - ``OutStrobeDelay``
+     - ``sample_strobe_o`` is high exactly six cycles after each accepted strobe and at no other
+       time, so the output spacing equals the accepted input spacing
+   * - ``OutDataHeld``
+     - the output samples change only with an output strobe
+   * - ``ResetOutputsLow``
+     - while ``rst_ni`` is low, ``sample_strobe_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are
+       low, checked on both clock edges
+   * - ``InternalResetNoReady``
+     - ``pready_o`` stays low until the internal reset ends
+   * - ``NoWaitState``
+     - out of reset, every access phase completes in its first cycle
+
+Model checks
+------------
+
+``dv/aj/model/test_model.py`` checks the model against hand-worked values and properties that do not
+depend on its own code paths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 42 22
+
+   * - test
+     - checks
+     - rule
+   * - ``test_rounding_and_saturation``, ``test_envelope``, ``test_gain_table``,
+       ``test_gain_rounding_by_hand``
+     - ``rnd``, ``sat``, the 18-bit zero, the envelope and the gain rounding on hand-worked values,
+       and the mantissa table against its formula
+     - Frames and latency, Pulse blanker, Gain and requantization
+   * - ``test_dc_first_samples_by_hand``, ``test_dc_removal_converges``
+     - the first DC estimates by hand, and convergence to a 300, -200 LSB offset
+     - DC removal
+   * - ``test_latency_in_every_mode``, ``test_first_outputs_after_reset_are_zero``
+     - an impulse at sample *m* leaves at output index *m* + 15 in eight modes, and the first 15
+       outputs after reset are zero
+     - Frames and latency, Reset
+   * - ``test_split_runs_match_one_run``, ``test_commit_without_change_keeps_state``,
+       ``test_commit_reaches_each_stage_at_its_own_sample``
+     - frame-level stepping in pieces equals one run, a commit without a change keeps all state, and
+       ``LOAD_GAIN`` at frame *F* changes output index *F* and not *F* - 1
+     - Configuration and commits
+   * - ``test_hit_blanks_pre_to_post``, ``test_run_bound_and_continuous``,
+       ``test_adaptive_floor_reseeded_ends_a_steady_run``, ``test_pulse_holdoff``
+     - a hit at *j* blanks *j* - ``pre`` to *j* + ``post`` (``pre`` clamped to 8), a run stops after
+       ``max_run`` - 1 hits and sets ``CONTINUOUS``, the re-seeded floor ends an adaptive run, and hit
+       runs 31 and 32 samples apart make one and two pulses
+     - Pulse blanker
+   * - ``test_section_first_samples_by_hand``, ``test_zero_bound_by_hand``
+     - the zero, predictor, rounded predictor and prediction error of a section over its first five
+       samples by hand at ``m`` = 6 and ``mu_shift`` = 10, with the input turning from I to Q so that
+       the conjugate and the cross terms count, and the bound on ``z18`` just below and above
+       2^32 + 2^24 for both signs and on a blanked sample
+     - Notch cascade
+   * - ``test_cw_notch_depth_from_zero_precision``
+     - a noise-free tone at three offsets is notched by at least the depth that the 18-bit zero and
+       the ADC rounding allow (about 60 dB at ``m`` = 6), and its coherent residue is below the
+       zero-rounding bound
+     - Notch cascade
+   * - ``test_blanked_samples_do_not_open_the_notch``
+     - forty blanked samples every 500 leave under 15 LSB of a 1,500 LSB tone, and the section stays
+       engaged
+     - Notch cascade
+   * - ``test_engage_event_index``, ``test_cascade_takes_two_tones``
+     - an engage at sample *m* records output index *m* + 16 and applies from the next sample, and
+       two sections take two tones
+     - Notch cascade
+   * - ``test_cw_zero_converges_at_reset``, ``test_cw_notch_output_at_noise_level_at_reset``
+     - at the reset settings, with a CW at J/N 20, 35 and 50 dB, 0.5 and -18 MHz from the band center,
+       over noise of 4 LSB per component: from sample 10,000 to 20,000 section 0 stays engaged, its
+       zero stays within 1e-3 of the tone's ``e^(j 2 pi f / fs)`` (known failure at J/N 20 dB), and
+       the notch output power is within 1 dB of the noise power
+     - Notch cascade
+   * - ``test_noise_engages_no_section``, ``test_zero_stays_inside_bound_at_reset`` (known failure)
+     - at the reset settings 100,000 samples of noise alone engage no section, and ``|z0|`` of every
+       section stays at most 1 + 2^-7 on the noise and in the CW runs above
+     - Notch cascade
+   * - ``test_gain_loop_holds_target_fraction``, ``test_gain_loop_off_holds_code``
+     - on noise the loop settles inside its 7/8 to 9/8 band around the target fraction, and holds its
+       code when off
+     - Gain and requantization
+   * - ``test_statistics_window_sums``, ``test_window_restart``
+     - input power, clip count, output power and gain state of four windows against sums taken from
+       the model's own inputs and outputs, and the window restart
+     - Statistics
+   * - ``test_register_resets_and_errors``
+     - register reset words and error cases
+     - Registers
+   * - ``test_notch_shift_symmetry``, ``test_notch_shift_of_a_narrow_notch_near_the_ca_peak``
+     - the notch-shift prediction is symmetric in frequency, and one section at ``m`` = 6 on a tone
+       0.5 MHz from the L1 center delays C/A by 64 ns and turns its carrier by -12 degrees
+     - Notch shift
+
+Register tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 42 22
+
+   * - test
+     - checks
+     - rule
+   * - ``aj::test_reset_values``
+     - every mapped register reads its reset value
+     - Registers, Reset
+   * - ``aj::test_read_write_fields``
+     - eight patterns through every read-write register with random byte strobes, read back masked to
+       the fields
+     - Registers
+   * - ``aj::test_errors``
+     - every unmapped word address answers ``pslverr_o`` and reads zero, every write to a read-only
+       register answers ``pslverr_o``, address bits 1:0 are ignored, ``COMMIT`` reads zero without an
+       error, and nothing changed
+     - Registers
+   * - ``aj::test_staging_until_commit``
+     - staged values read back at once, and the gain code changes only with a commit naming the band
+       and carrying ``LOAD_GAIN``, at the next frame
+     - Configuration and commits
