@@ -805,6 +805,9 @@ Channel *ch* has 64 bytes of read-only registers at 0x1000 + 0x40·\ *ch*.
 
 Channels beyond the build's channel count read as zero.
 
+The loops answer a status read one cycle after the channel is selected (``LoopStatusLatency`` in
+``cph_pkg``), so ``LOOP_STATUS`` returns the loop status as it stood in the setup cycle of the read.
+
 Commands
 --------
 
@@ -947,7 +950,10 @@ lowest address. Beat 0 is the header.
      - [9:0] G2 initial state
      - zero
 
-Sums are written as [63:32] Q and [31:0] I. Flags by type:
+Sums are written as [63:32] Q and [31:0] I. The loop status of a measurement record (beat 5 and
+flags 12 to 14) is read while the set is being written, after the TIC sample and before the record
+is offered to the ring, so it can be newer than the snapshot values of the same record. Flags by
+type:
 
 .. list-table::
    :header-rows: 1
@@ -1057,6 +1063,8 @@ Requests that meet
      - the set is taken from the capture mask, which was frozen after the TIC sample's last slot
    * - a status event and a write-one-to-clear of that bit
      - the bit stays set
+   * - a ``LOOP_STATUS`` read whose setup cycle is the cycle in which the loops update that channel's status
+     - the read returns the status before the update
    * - a write of ``RING_RD`` and the coalescing timer expiring
      - the timer restarts and the record bit is not set in that cycle by the timer
    * - a write of ``RING_RD`` and the ring restart
