@@ -49,7 +49,8 @@ EOF
 fi
 rows=$(grep -v -e '^#' -e '^id	' -e '^[[:space:]]*$' "$table" || true)
 used=$(awk -F'\t' '{print $3 ":" $4}' <<< "$rows")
-next_id=$(($(grep -c . <<< "$rows" || true) + 1))
+# ids continue after the highest one, since a row whose line is gone leaves the table
+next_id=$(($(awk -F'\t' '{sub(/^m/, "", $1); if ($1 + 0 > max) max = $1 + 0} END {print max + 0}' <<< "$rows") + 1))
 
 # quota per unit and kind, half of the rows in control logic
 declare -A quota
