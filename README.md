@@ -114,7 +114,7 @@ is listed under known issues, including a gate-level test with no recorded pass.
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (673 s in Icarus); the C/A dump test has no recorded full pass (see known issues) | `make gate` |
 | coverage | 90% of lines and branches | 98.9% of lines, 97.2% of branches, 31 of 31 cover points hit | `make coverage` |
-| planted faults | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy, 1 waived | `make mutants` |
+| planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy, 1 waived, in the last full run; this revision retired m30, whose line is gone, and drew m61 | `make mutants` |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
@@ -191,14 +191,14 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | an engine of `cph_corr` is about 98,600 cells, `cph_loop` 72,800 and `cph_meas` 52,700, past what routes in a session (about 30,000 cells an hour and 18 GB for 60,000 cells); `cph_host` (22,700 cells) has 3,431 port bits, more pins than the perimeter of its core takes at the flow's pitch, of which 1,152 are the loop status of every channel and 907 the staging outputs of the commands, loops, TIC and acquisition |
+| `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | this revision moved the dump mailbox into a register file, reads every record source by beat and the loop status by channel, and keeps the loop configuration in the loop's state RAM; synthesized alone with the flow (before the last loop changes were merged), `cph_loop` is 37,875 cells (was 77,781) and `cph_meas` 52,231 cells, whose snapshot banks still build from flops until the two-port RAM wrapper maps to the platform's register-file macros; `cph_host` has 2,311 port bits (was 5,337), still more than a few hundred, because the command, loop, TIC and acquisition configuration and the channel status leave it as whole structs; no layout of these units was started in this revision |
 | `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | its first run failed with unknown bits in the first dump's sums; a waveform showed the netlist clearing a sum as `~a & a` of accumulator flops that have no reset and were never written, which Icarus keeps unknown; the test now gives flops without reset random values before reset, as the RTL tests do, and a run shortened to the first dump then matched the model bit for bit (31 minutes), but no full run (about an hour) finished with a recorded result before this release |
 | `cph_fe` was laid out before the 30 ps hold margin was added to `syn/config.mk` | it passed hold without it; `cph_code` and `cph_acq` were laid out again with it, and a new layout of `cph_fe` had not finished when this revision was made |
-| `cph_corr` holds its per-slot state and mailbox in flops, about 98,600 cells per engine and half of the block | each array stays under the 4,096-bit flop limit, but state that is read one slot per cycle belongs in a register file (the platform's 1R1W `fakeregfile` macros), which would cut the engine by more than half; not changed in this release |
+| `cph_corr` holds its per-slot state in flops, about 98,600 cells per engine and half of the block | the mailbox is in a register file now; the slot state and sums in register files, with the two-port RAM wrapper mapped to the platform's `fakeregfile` macros, were not ready for this revision |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
-| The `cph_loop` synthesis figures predate the pre-long factors, the finer code sum and the C/N0 changes | not synthesized again; the loop state grew from 499 to 503 bits, which still fits the same RAM macros |
+| The per-unit table and the full-size synthesis figures predate this revision | `make synth` was not run again after the mailbox, record path, loop status and loop changes; the per-unit figures in the known issues come from single-unit runs |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | One planted fault is waived and two are proved equivalent | m10 pads bits that only an illegal secondary index reaches (reason in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, proved by eqy |
 | Anti-jam: one CW at 0.5 MHz and J/N 50 dB leaves 1.99 dB of C/N0 loss on C/A against 1.5 dB | the zero, which keeps adapting, leaves a residual that lands on the C/A spectrum peak; the best firmware setting found (`mu_shift` 14) gives 1.99 dB, and about 2.5 dB at 13 (`dv/aj/targets` test_one_cw, expected failure) |
@@ -207,4 +207,5 @@ RTL runs in parallel).
 | Anti-jam: pulse pairs on L5 at the reset values cost 1.76 to 2.26 dB against 1.5 dB and allowances of 0.38 to 0.67 dB | `pre` = 2 and `post` = 8 leave the Gaussian edges below five times the floor unblanked (1.63 dB at peak J/N 60 dB with `pre` 8 and `post` 20); at 30 dB one pulse in 2,866 is counted twice because noise on its slow edge makes a hit 33 samples ahead of the rest (test_pulse_pairs, expected failure) |
 | Anti-jam: a CW at J/N 40 dB with pulse pairs at 60 dB on L5 costs 9.40 dB against 2.5 dB, and sections engage and release 987 times | the blanker sits ahead of the notches, so its floor holds the CW and only pulse samples above five times the CW envelope are blanked; the rest of each pulse reaches the sections (test_cw_and_pulses, expected failure) |
 | Anti-jam: the notch shift differs from the specification's prediction | the prediction uses the frozen response of the engaged zeros, but the zero keeps adapting to the signal and noise near the CW, which changes the response: 87.1 ns measured by the engine against 64.5 ns at 0.5 MHz (91.0 ns in the model on the full code; 78 ns at `mu_shift` 15 and 167 ns at 12), and -2.87 ns against 0.40 ns at 2 MHz on the 40-chip code of the system test (-0.52 ns in the model on the full code) (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) |
+| Anti-jam: its 30 planted faults (m31 to m60) are drawn and committed but are not yet run by `make mutants` in CI | each one builds the anti-jam top in Verilator and runs its 25 top-level tests, about four minutes on this machine; the nine that were run outside CI (m31 to m39, `dv/mutants/run.sh m31 ...`) were all killed except m38, which writes a zero as `1'b0` instead of `'0` and is equivalent (its eqy check is in `dv/mutants/equiv`, not yet run) |
 | Anti-jam: pytest expected failures show as skipped in the `make test` summary | `dv/aj/targets` marks its known failures as strict pytest xfails, which the junit results report as skipped |
