@@ -178,6 +178,7 @@ no-interference cases use the reset values.
 | CW at J/N 40 dB and pulse pairs at 60 dB on L5 | at most 2.5 dB, notch engaged through every blank | 9.40 dB, sections engaged and released 987 times (missed) | model | `make test`, `dv/aj/targets` test_cw_and_pulses |
 | notch shift, 1-chip spacing | within 10% or 1 ns of the prediction | engine: 87.1 ns against 64.5 ns (C/A, 0.5 MHz) and -2.87 ns against 0.40 ns (C/A, 2 MHz) (missed); model: 91.0 ns against 64.5 ns (C/A, 0.5 MHz, missed), -0.52 ns against 0.40 ns (C/A, 2 MHz) and -2.76 ns against -2.20 ns (L5, 1 MHz) | RTL with the engine, model | `make test`, `dv/aj/system` test_notch_shift_500khz, test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model |
 | tracking through a CW at J/N 40 dB on L1 | lock held, reported C/N0 against the interference-free channel | lock held on every TIC outside the switch-on, 0.36 dB (0.5 MHz) and -0.13 dB (2 MHz) | RTL with the engine | `make test`, `dv/aj/system` test_track_through_cw |
+| synthesis of the anti-jam block | 360 MHz at the slow corner | 114,556 cells, 15,263 µm², worst setup slack +143.1 ps at WC (+940.2 ps after `repair_design`) and +1,438.4 ps at BC, before placement, on the notch before its change to the predictor section | RTL | `make synth-aj` |
 | RTL against the model | every output sample of every case | 32 cases of 20,000 samples, all bit-exact | RTL | `make test`, `dv/aj/targets` test_rtl_matches_model |
 
 The system test runs `cph_aj_top` into `cph_top` for 200,000 samples (about 200 s of simulation after a
