@@ -15,8 +15,9 @@ export SDC_FILE = $(CPH_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES += -DCPH_ASAP7_MACROS
 
-# the RAM wrapper tiles these macros, the only ones in the platform with timing views
-CPH_MACROS = fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39
+# the RAM wrappers tile these macros
+CPH_MACROS = fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(CPH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(CPH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export SYNTH_ARGS = -noabc

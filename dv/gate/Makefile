@@ -49,7 +49,7 @@ netlist:
 	@sed 's/^module cph_top(/module cph_top_gate(/' $(NETLIST) > $(GATE_NETLIST).new
 	@test "$$(grep -c '^module cph_top_gate(' $(GATE_NETLIST).new)" = 1 || \
 	  { echo "gate: $(NETLIST) holds no module cph_top"; exit 1; }
-	@for macro in $$(grep -o '^ *fakeram[0-9a-z_]* ' $(GATE_NETLIST).new | sort -u); do \
+	@for macro in $$(grep -Eo '^ *fake(ram|regfile)[0-9a-z_]* ' $(GATE_NETLIST).new | sort -u); do \
 	  test -f $(GATE_DIR)/$$macro.v || { echo "gate: no simulation model for $$macro"; exit 1; }; \
 	done
 	@# keep the old copy when nothing changed, so the simulator does not rebuild
@@ -77,7 +77,7 @@ COCOTB_TOPLEVEL = tb_top
 SIM_BUILD = $(BUILD_DIR)/$(GATE_CHECK)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/$(GATE_CHECK)/results.xml
 VERILOG_SOURCES = $(DV_DIR)/top/tb_top.sv $(GATE_DIR)/cph_top.sv $(GATE_DIR)/cph_fakeram_model.v $(wildcard $(GATE_DIR)/fakeram7_*.v) \
-  $(GATE_NETLIST) $(STDCELLS)
+  $(GATE_DIR)/cph_fakeregfile_model.v $(wildcard $(GATE_DIR)/fakeregfile_*.v) $(GATE_NETLIST) $(STDCELLS)
 COMPILE_ARGS += $(addprefix -Ptb_top.,$(GATE_PARAMS))
 COCOTB_RANDOM_SEED ?= 1234
 
