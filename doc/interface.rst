@@ -117,6 +117,36 @@ seen by the visit of slot *s* for the sample of strobe *T* if and only if
 and by every later visit. This rule fixes the start sample of OPEN, the stop of CLOSE and whether a
 STEER makes a given epoch.
 
+Register files
+~~~~~~~~~~~~~~
+
+State that a pipeline reads one word per cycle is held in two-port RAMs behind the wrapper
+``cph_ram_1r1w``. The wrapper has one read port and one write port, both on ``clk_i``. A read
+returns its word in the next cycle, and the read data holds that word while no further read is
+issued. A read and a write of the same address in the same cycle are allowed, and the read then
+returns the word held before the write. An instance built with ``WriteFirst`` returns the written
+word instead, through a forwarding register of the word's width. The contents are not reset. In
+synthesis the wrapper is tiled from the platform's ``fakeregfile`` macros (32 words of 46 bits, 64
+of 64 and 128 of 64), the shallowest that holds the depth, with the write mask held at all ones.
+
+The per-slot state of an engine (carrier phase and cycle count, code fraction, slew, FCWs in effect,
+epoch count) and its six accumulators per slot are held this way. The visit of slot *s* for the
+sample of strobe *T* reads the slot state in cycle *T*\ +\ *s*, one cycle ahead of its first stage,
+and writes it back at the end of cycle *T*\ +7+\ *s*. The accumulators, the epoch count and a
+second copy of the state are read in cycle *T*\ +6+\ *s* for the dump and the snapshot, and are
+written back with the state. The next read of the slot is in cycle *T*\ +9+\ *s* at the earliest, so
+a visit never meets its own write-back. Between frames the engine keeps reading
+slot 0, because the next strobe is not known a cycle ahead. The status window reads its own copies of
+the state, which are written together with it.
+
+The command path holds the posted update words, the initial FCWs and half spacing of OPEN, and the
+code settings of every slot in the same way. The first three are read together with the slot state
+and are built with ``WriteFirst``, because a command can write them in the cycle of that read. The
+code settings are read in cycle *T*\ +4+\ *s* for the code generator request. An OPEN written in
+that cycle restarts the slot and discards the visit, so they need no forwarding. The flags of a
+pending update (valid, from the loops, new coherent length, new secondary index), the open, band,
+record enable, restart and loop-mode bits, the generation and the replacement count stay in flops.
+
 Code generation
 ---------------
 
@@ -763,7 +793,8 @@ from the next window. Writing 0 abandons the current window and the readout keep
 Channel status window
 ~~~~~~~~~~~~~~~~~~~~~
 
-Channel *ch* has 64 bytes of read-only registers at 0x1000 + 0x40·\ *ch*.
+Channel *ch* has 64 bytes of read-only registers at 0x1000 + 0x40·\ *ch*. A read returns the state
+that the channel held in the cycle of the access's setup phase.
 
 .. list-table::
    :header-rows: 1
@@ -1022,6 +1053,8 @@ Requests that meet
      - the TIC is skipped and counted, the PPS is still placed
    * - OPEN or CLOSE while a TIC set is being written
      - the set is taken from the capture mask, which was frozen after the TIC sample's last slot
+   * - a read of the channel status window and a visit's write-back of that channel
+     - the read returns the state before the write-back
    * - a status event and a write-one-to-clear of that bit
      - the bit stays set
    * - a write of ``RING_RD`` and the coalescing timer expiring

@@ -4,6 +4,7 @@
 # SDC. CPH_PNR_UNIT names the unit and CPH_PNR_PARAMS_<unit> its parameters.
 CPH_PNR_UNIT ?= cph_code
 CPH_PNR_PARAMS_cph_acq = AcqCorrelators 8
+CPH_PNR_PARAMS_cph_corr = NumEngines 1
 # the whole block at reduced size, synthesized only (make synth-reduced), for the gate-level run
 CPH_PNR_PARAMS_cph_top = NumEngines 1 AcqCorrelators 32
 # the snapshot macros are 167 um tall, so the acquisition core is made taller

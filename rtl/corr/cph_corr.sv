@@ -120,17 +120,21 @@ module cph_corr #(
   end
 
   // read ports
-  cph_pkg::chan_status_t status_q;
+  // an engine answers the status select in the next cycle
+  logic                            status_valid_q;
+  logic [cph_pkg::EngineWidth-1:0] status_engine_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      status_q <= '0;
+      status_valid_q  <= 1'b0;
+      status_engine_q <= '0;
     end else begin
-      status_q <= status_loc.valid ? engine_status[status_loc.engine] : '0;
+      status_valid_q  <= status_loc.valid;
+      status_engine_q <= status_loc.engine;
     end
   end
 
-  assign status_o     = status_q;
+  assign status_o     = status_valid_q ? engine_status[status_engine_q] : '0;
   assign rec_entry_o  = rec_loc.valid ? engine_rec_entry[rec_loc.engine] : '0;
   assign loop_entry_o = loop_loc.valid ? engine_loop_entry[loop_loc.engine] : '0;
   assign dump_lost_o  = |engine_dump_lost;

@@ -59,8 +59,6 @@ module cph_corr_engine
     logic               step;
     logic               early_next;
     logic               late_prev;
-    logic [31:0]        carr_fcw;
-    logic [31:0]        code_fcw;
     logic [31:0]        carr_fcw_next;
     logic [31:0]        code_fcw_next;
     logic [31:0]        slew_frac;
@@ -70,76 +68,112 @@ module cph_corr_engine
     coh_e               coh;
     logic               sec_valid;
     sec_t               sec_phase;
-    logic [31:0]        epoch;
     logic               epoch_start;
-    logic               slew_seen;
-    logic               first;
     logic signed [7:0]  mix_i;
     logic signed [7:0]  mix_q;
   } visit_t;
 
   // slot control and command path
-  slot_cfg_t [NumSlots-1:0]       cfg;
-  logic      [NumSlots-1:0][31:0] init_carr_fcw;
-  logic      [NumSlots-1:0][31:0] init_code_fcw;
-  logic      [NumSlots-1:0]       restart;
-  logic      [NumSlots-1:0]       kill;
-  update_t   [NumSlots-1:0]       pending;
-  gen_t      [NumSlots-1:0]       gen;
-  logic      [NumSlots-1:0]       loop_mode;
-  logic      [NumSlots-1:0][15:0] replaced;
-  logic      [NumSlots-1:0][15:0] lost;
+  logic          [NumSlots-1:0]       enable;
+  band_e         [NumSlots-1:0]       band;
+  logic          [NumSlots-1:0]       rec_en;
+  logic          [        31:0]       half_spacing;
+  logic          [        31:0]       init_carr_fcw;
+  logic          [        31:0]       init_code_fcw;
+  update_t                            update;
+  slot_cfg_t                          code_cfg;
+  logic          [NumSlots-1:0]       restart;
+  logic          [NumSlots-1:0]       kill;
+  update_flags_t [NumSlots-1:0]       pending;
+  gen_t          [NumSlots-1:0]       gen;
+  logic          [NumSlots-1:0]       loop_mode;
+  logic          [NumSlots-1:0][15:0] replaced;
+  logic          [NumSlots-1:0][15:0] lost;
 
-  logic                           s0_valid;
-  slot_t                          s0_slot;
-  logic                           s0_active;
-  logic                           s0_apply;
+  logic                               s0_valid;
+  slot_t                              s0_slot;
+  logic                               s0_active;
+  logic                               s0_apply;
+  slot_t                              read_slot;
+  logic                               code_read;
+  slot_t                              code_slot;
 
   cph_corr_cmd u_cmd (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cmd_valid_i  (cmd_valid_i),
-      .cmd_slot_i   (cmd_slot_i),
-      .cmd_i        (cmd_i),
-      .post_valid_i (post_valid_i),
-      .post_slot_i  (post_slot_i),
-      .post_i       (post_i),
-      .visit_valid_i(s0_valid),
-      .visit_slot_i (s0_slot),
-      .visit_apply_i(s0_apply),
-      .cfg_o        (cfg),
-      .carr_fcw_o   (init_carr_fcw),
-      .code_fcw_o   (init_code_fcw),
-      .restart_o    (restart),
-      .kill_o       (kill),
-      .pending_o    (pending),
-      .gen_o        (gen),
-      .loop_mode_o  (loop_mode),
-      .replaced_o   (replaced)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_valid_i   (cmd_valid_i),
+      .cmd_slot_i    (cmd_slot_i),
+      .cmd_i         (cmd_i),
+      .post_valid_i  (post_valid_i),
+      .post_slot_i   (post_slot_i),
+      .post_i        (post_i),
+      .visit_valid_i (s0_valid),
+      .visit_slot_i  (s0_slot),
+      .visit_apply_i (s0_apply),
+      .read_slot_i   (read_slot),
+      .code_read_i   (code_read),
+      .code_slot_i   (code_slot),
+      .enable_o      (enable),
+      .band_o        (band),
+      .rec_en_o      (rec_en),
+      .half_spacing_o(half_spacing),
+      .carr_fcw_o    (init_carr_fcw),
+      .code_fcw_o    (init_code_fcw),
+      .update_o      (update),
+      .code_cfg_o    (code_cfg),
+      .restart_o     (restart),
+      .kill_o        (kill),
+      .pending_o     (pending),
+      .gen_o         (gen),
+      .loop_mode_o   (loop_mode),
+      .replaced_o    (replaced)
   );
 
-  // dynamic slot state, written by the pipeline only
-  logic     [NumSlots-1:0][63:0] phase_q;
-  logic     [NumSlots-1:0][31:0] frac_q;
-  logic     [NumSlots-1:0][31:0] slew_q;
-  logic     [NumSlots-1:0][31:0] carr_fcw_q;
-  logic     [NumSlots-1:0][31:0] code_fcw_q;
-  logic     [NumSlots-1:0][31:0] epoch_q;
-  logic     [NumSlots-1:0]       epoch_start_q;
-  sec_t     [NumSlots-1:0]       epoch_sec_q;
-  coh_e     [NumSlots-1:0]       coh_q;
-  logic     [NumSlots-1:0]       slew_seen_q;
-  logic     [NumSlots-1:0]       first_q;
-  logic     [NumSlots-1:0][31:0] applied_epoch_q;
-  rx_time_t [NumSlots-1:0]       start_q;
-  sums_t                         acc_q           [NumSlots];
+  // epoch and dump select bits of every slot, kept in flops for the first stage
+  logic  [NumSlots-1:0] epoch_start_q;
+  sec_t  [NumSlots-1:0] epoch_sec_q;
+  coh_e  [NumSlots-1:0] coh_q;
 
   // slot sequencer, slot s starts in cycle T+1+s
-  logic                          frame_run_q;
-  slot_t                         frame_slot_q;
+  logic                 frame_run_q;
+  slot_t                frame_slot_q;
 
   assign s0_valid = bus_i.valid || frame_run_q;
   assign s0_slot  = bus_i.valid ? '0 : frame_slot_q;
+
+  // NCO state, written by the pipeline only
+  typedef struct packed {
+    logic [63:0]        phase;
+    logic [31:0]        frac;
+    logic signed [31:0] slew;
+    logic [31:0]        carr_fcw;
+    logic [31:0]        code_fcw;
+  } slot_state_t;
+
+  logic        state_re;
+  slot_state_t state_rdata;
+  logic        state_we;
+  slot_t       state_waddr;
+  slot_state_t state_wdata;
+
+  // The read runs one cycle ahead of the first stage. Between frames it keeps reading slot 0,
+  // because the strobe of the next frame is not known a cycle early. Slot 0 was written back
+  // by then, six cycles after its own first stage.
+  assign state_re  = 1'b1;
+  assign read_slot = (s0_valid && s0_slot < LastSlot) ? s0_slot + 1'b1 : '0;
+
+  cph_ram_1r1w #(
+      .Width($bits(slot_state_t)),
+      .Depth(NumSlots)
+  ) u_state_ram (
+      .clk_i  (clk_i),
+      .re_i   (state_re),
+      .raddr_i(read_slot),
+      .rdata_o(state_rdata),
+      .we_i   (state_we),
+      .waddr_i(state_waddr),
+      .wdata_i(state_wdata)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,49 +200,43 @@ module cph_corr_engine
     s0_active = 1'b0;
     s0_apply  = 1'b0;
     if (s0_valid && s0_slot <= LastSlot) begin
-      s0_active = cfg[s0_slot].enable;
+      s0_active = enable[s0_slot];
       s0_init = restart[s0_slot];
       s0_epoch = !s0_init && epoch_start_q[s0_slot];
       s0_visit.dump = s0_active && s0_epoch && coh_boundary(coh_q[s0_slot], epoch_sec_q[s0_slot]);
-      s0_apply = s0_visit.dump && pending[s0_slot].valid;
+      s0_apply = s0_visit.dump && update.valid;
 
       s0_visit.slot = s0_slot;
       s0_visit.init = s0_init;
       s0_visit.apply = s0_apply;
       s0_visit.tic = bus_i.tic;
-      s0_visit.rec_en = cfg[s0_slot].rec_en;
+      s0_visit.rec_en = rec_en[s0_slot];
       s0_visit.rx_time = bus_i.rx_time;
-      s0_visit.sample = (cfg[s0_slot].band <= BandL5) ? bus_i.sample[cfg[s0_slot].band] : '0;
-      s0_visit.half_spacing = cfg[s0_slot].half_spacing;
+      s0_visit.sample = (band[s0_slot] <= BandL5) ? bus_i.sample[band[s0_slot]] : '0;
+      s0_visit.half_spacing = half_spacing;
       s0_visit.epoch_start = s0_epoch;
 
       if (s0_init) begin
-        s0_visit.carr_fcw = init_carr_fcw[s0_slot];
-        s0_visit.code_fcw = init_code_fcw[s0_slot];
-        s0_visit.first    = 1'b1;
+        s0_visit.carr_fcw_next = init_carr_fcw;
+        s0_visit.code_fcw_next = init_code_fcw;
       end else begin
-        s0_visit.phase     = phase_q[s0_slot];
-        s0_visit.frac      = frac_q[s0_slot];
-        s0_visit.slew      = slew_q[s0_slot];
-        s0_visit.carr_fcw  = carr_fcw_q[s0_slot];
-        s0_visit.code_fcw  = code_fcw_q[s0_slot];
-        s0_visit.epoch     = epoch_q[s0_slot];
-        s0_visit.slew_seen = slew_seen_q[s0_slot];
-        s0_visit.first     = first_q[s0_slot];
+        s0_visit.phase         = state_rdata.phase;
+        s0_visit.frac          = state_rdata.frac;
+        s0_visit.slew          = state_rdata.slew;
+        s0_visit.carr_fcw_next = state_rdata.carr_fcw;
+        s0_visit.code_fcw_next = state_rdata.code_fcw;
       end
 
-      s0_visit.carr_fcw_next = s0_visit.carr_fcw;
-      s0_visit.code_fcw_next = s0_visit.code_fcw;
       if (s0_apply) begin
-        s0_visit.carr_fcw_next = pending[s0_slot].carr_fcw;
-        s0_visit.code_fcw_next = pending[s0_slot].code_fcw;
-        s0_visit.slew_frac     = pending[s0_slot].slew_frac;
-        s0_visit.slew_chips    = pending[s0_slot].slew_chips;
-        s0_visit.from_loop     = pending[s0_slot].from_loop;
-        s0_visit.coh_valid     = pending[s0_slot].coh_valid;
-        s0_visit.coh           = pending[s0_slot].coh;
-        s0_visit.sec_valid     = pending[s0_slot].sec_valid;
-        s0_visit.sec_phase     = pending[s0_slot].sec_phase;
+        s0_visit.carr_fcw_next = update.carr_fcw;
+        s0_visit.code_fcw_next = update.code_fcw;
+        s0_visit.slew_frac     = update.slew_frac;
+        s0_visit.slew_chips    = update.slew_chips;
+        s0_visit.from_loop     = update.from_loop;
+        s0_visit.coh_valid     = update.coh_valid;
+        s0_visit.coh           = update.coh;
+        s0_visit.sec_valid     = update.sec_valid;
+        s0_visit.sec_phase     = update.sec_phase;
       end
     end
   end
@@ -230,7 +258,6 @@ module cph_corr_engine
   logic        [ 6:1] active_d;
   logic               req_valid_q;
   logic               req_valid_d;
-  sums_t              acc_old_q;
 
   // S1: low phase add, slew fraction, wipe-off, early and late select
   logic signed [ 7:0] cos_value;
@@ -288,8 +315,6 @@ module cph_corr_engine
 
     {s1_d.early_next, early_sum} = {1'b0, s1_q.frac} + {1'b0, s1_q.half_spacing};
     s1_d.late_prev = s1_q.frac < s1_q.half_spacing;
-
-    s1_d.epoch = s1_q.epoch + 32'(s1_q.epoch_start);
   end
 
   // S2: high phase add, code NCO add, slew carry
@@ -338,13 +363,12 @@ module cph_corr_engine
   end
 
   always_ff @(posedge clk_i) begin
-    s1_q      <= s0_visit;
-    s2_q      <= s1_d;
-    s3_q      <= s2_d;
-    s4_q      <= s3_d;
-    s5_q      <= s4_q;
-    s6_q      <= s5_q;
-    acc_old_q <= acc_q[s5_q.slot];
+    s1_q <= s0_visit;
+    s2_q <= s1_d;
+    s3_q <= s2_d;
+    s4_q <= s3_d;
+    s5_q <= s4_q;
+    s6_q <= s5_q;
   end
 
   // S4: code generator request
@@ -360,17 +384,23 @@ module cph_corr_engine
     code_req_o.sec_phase  = s4_q.sec_phase;
   end
 
-  assign code_cfg_o = cfg[s4_q.slot];
+  // code settings of the request, read in S3
+  assign code_read  = active_q[3];
+  assign code_slot  = s3_q.slot;
+  assign code_cfg_o = code_cfg;
 
   // S6: accumulate, dump and write back
   logic                    commit;
   logic                    dump;
   chip_val_t [NumSums-1:0] replica;
+  logic                    acc_re;
+  sums_t                   acc_old_q;
   sums_t                   acc_base;
   sums_t                   acc_new;
   dump_hdr_t               dump_hdr;
 
   assign commit = active_q[6] && !kill[s6_q.slot];
+  assign acc_re = active_q[5];
   assign dump   = commit && s6_q.dump;
 
   assign replica[SumDataEarly]   = code_rsp_i.early.data;
@@ -397,64 +427,109 @@ module cph_corr_engine
     end
   end
 
+  // The state that the last visit of the slot left is read again in S5 for the dump, the
+  // snapshot and the epoch count, which keeps it out of the pipeline registers.
+  typedef struct packed {
+    logic [63:0] phase;
+    logic [31:0] frac;
+    logic [31:0] carr_fcw;
+    logic [31:0] code_fcw;
+    logic [31:0] epoch;
+    logic        slew_seen;
+    logic        first;
+  } prior_state_t;
+
+  prior_state_t        prior_rdata;
+  prior_state_t        prior_wdata;
+  prior_state_t        prior;
+  logic         [31:0] s6_epoch;
+
+  cph_ram_1r1w #(
+      .Width($bits(prior_state_t)),
+      .Depth(NumSlots)
+  ) u_prior_ram (
+      .clk_i  (clk_i),
+      .re_i   (acc_re),
+      .raddr_i(s5_q.slot),
+      .rdata_o(prior_rdata),
+      .we_i   (commit),
+      .waddr_i(s6_q.slot),
+      .wdata_i(prior_wdata)
+  );
+
+  always_comb begin
+    prior = prior_rdata;
+    if (s6_q.init) begin
+      prior          = '0;
+      prior.carr_fcw = s6_q.carr_fcw_next;
+      prior.code_fcw = s6_q.code_fcw_next;
+      prior.first    = 1'b1;
+    end
+    s6_epoch              = prior.epoch + 32'(s6_q.epoch_start);
+
+    prior_wdata.phase     = s6_q.phase_next;
+    prior_wdata.frac      = s6_q.frac_next;
+    prior_wdata.carr_fcw  = s6_q.carr_fcw_next;
+    prior_wdata.code_fcw  = s6_q.code_fcw_next;
+    prior_wdata.epoch     = s6_epoch;
+    prior_wdata.slew_seen = (prior.slew_seen && !s6_q.dump) || s6_q.slewing;
+    prior_wdata.first     = prior.first && !s6_q.dump;
+  end
+
   always_comb begin
     dump_hdr               = '0;
-    dump_hdr.epoch         = s6_q.epoch;
+    dump_hdr.epoch         = s6_epoch;
     dump_hdr.rx_time       = s6_q.rx_time;
-    dump_hdr.carr_fcw_used = s6_q.carr_fcw;
-    dump_hdr.code_fcw_used = s6_q.code_fcw;
+    dump_hdr.carr_fcw_used = prior.carr_fcw;
+    dump_hdr.code_fcw_used = prior.code_fcw;
     dump_hdr.carr_fcw_next = s6_q.carr_fcw_next;
     dump_hdr.code_fcw_next = s6_q.code_fcw_next;
     dump_hdr.gen           = gen[s6_q.slot];
     dump_hdr.flags.applied = s6_q.apply;
     dump_hdr.flags.loop    = s6_q.apply && s6_q.from_loop;
-    dump_hdr.flags.slew    = s6_q.slew_seen;
-    dump_hdr.flags.first   = s6_q.first;
+    dump_hdr.flags.slew    = prior.slew_seen;
+    dump_hdr.flags.first   = prior.first;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (commit) begin
-      acc_q[s6_q.slot] <= acc_new;
-    end
+  // the sums of the slot in S5 are read for S6
+  cph_ram_1r1w #(
+      .Width($bits(sums_t)),
+      .Depth(NumSlots)
+  ) u_acc_ram (
+      .clk_i  (clk_i),
+      .re_i   (acc_re),
+      .raddr_i(s5_q.slot),
+      .rdata_o(acc_old_q),
+      .we_i   (commit),
+      .waddr_i(s6_q.slot),
+      .wdata_i(acc_new)
+  );
+
+  always_comb begin
+    state_we             = commit;
+    state_waddr          = s6_q.slot;
+    state_wdata.phase    = s6_q.phase_next;
+    state_wdata.frac     = s6_q.frac_next;
+    state_wdata.slew     = s6_q.slew;
+    state_wdata.carr_fcw = s6_q.carr_fcw_next;
+    state_wdata.code_fcw = s6_q.code_fcw_next;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q         <= '0;
-      frac_q          <= '0;
-      slew_q          <= '0;
-      carr_fcw_q      <= '0;
-      code_fcw_q      <= '0;
-      epoch_q         <= '0;
-      epoch_start_q   <= '0;
-      epoch_sec_q     <= '0;
-      coh_q           <= {NumSlots{Coh1}};
-      slew_seen_q     <= '0;
-      first_q         <= '0;
-      applied_epoch_q <= '0;
-      start_q         <= '0;
+      epoch_start_q <= '0;
+      epoch_sec_q   <= '0;
+      coh_q         <= {NumSlots{Coh1}};
     end else if (commit) begin
-      phase_q[s6_q.slot]       <= s6_q.phase_next;
-      frac_q[s6_q.slot]        <= s6_q.frac_next;
-      slew_q[s6_q.slot]        <= s6_q.slew;
-      carr_fcw_q[s6_q.slot]    <= s6_q.carr_fcw_next;
-      code_fcw_q[s6_q.slot]    <= s6_q.code_fcw_next;
-      epoch_q[s6_q.slot]       <= s6_q.epoch;
       epoch_start_q[s6_q.slot] <= code_rsp_i.wrap;
       if (code_rsp_i.wrap) begin
         epoch_sec_q[s6_q.slot] <= code_rsp_i.sec_next;
       end
       if (s6_q.init) begin
-        coh_q[s6_q.slot]   <= Coh1;
-        start_q[s6_q.slot] <= s6_q.rx_time;
+        coh_q[s6_q.slot] <= Coh1;
       end else if (s6_q.apply && s6_q.coh_valid) begin
         coh_q[s6_q.slot] <= s6_q.coh;
       end
-      if (s6_q.apply) begin
-        applied_epoch_q[s6_q.slot] <= s6_q.epoch;
-      end
-      slew_seen_q[s6_q.slot] <= (s6_q.slew_seen && !s6_q.dump) || s6_q.slewing;
-      first_q[s6_q.slot]     <= s6_q.first && !s6_q.dump;
     end
   end
 
@@ -493,10 +568,10 @@ module cph_corr_engine
       snap_q.slot  <= s6_q.slot;
       if (commit && s6_q.tic) begin
         snap_q.snap.chip        <= code_rsp_i.chip;
-        snap_q.snap.code_frac   <= s6_q.frac;
-        snap_q.snap.epoch       <= s6_q.epoch;
-        snap_q.snap.carr_cycles <= s6_q.phase[63:32];
-        snap_q.snap.carr_phase  <= s6_q.phase[31:0];
+        snap_q.snap.code_frac   <= prior.frac;
+        snap_q.snap.epoch       <= s6_epoch;
+        snap_q.snap.carr_cycles <= prior.phase[63:32];
+        snap_q.snap.carr_phase  <= prior.phase[31:0];
         snap_q.snap.carr_fcw    <= s6_q.carr_fcw_next;
         snap_q.snap.code_fcw    <= s6_q.code_fcw_next;
         snap_q.snap.slewing     <= s6_q.slewing;
@@ -512,31 +587,175 @@ module cph_corr_engine
 
   // per-slot outputs and status
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
-    assign open_o[s]      = cfg[s].enable;
+    assign open_o[s]      = enable[s];
     assign loop_mode_o[s] = loop_mode[s];
     assign pending_o[s]   = pending[s].valid;
     assign gen_o[s]       = gen[s];
   end
 
+  // status window
+  // The window reads copies of the slot state that are written with it, so status_o follows
+  // status_slot_i by one cycle. A read in the cycle of a write-back returns the state before it.
+  typedef struct packed {
+    logic               slewing;
+    logic signed [31:0] slew;
+    logic [31:0]        epoch;
+    logic [31:0]        carr_fcw;
+    logic [31:0]        code_fcw;
+  } status_copy_t;
+
+  logic                status_re;
+  status_copy_t        status_wdata;
+  status_copy_t        status_rdata;
+  logic                applied_we;
+  logic         [31:0] applied_rdata;
+  logic                start_we;
+  rx_time_t            start_rdata;
+
+  assign status_re  = status_slot_i <= LastSlot;
+  assign applied_we = commit && s6_q.apply;
+  assign start_we   = commit && s6_q.init;
+
   always_comb begin
-    status_o = '0;
-    if (status_slot_i <= LastSlot) begin
-      status_o.open          = cfg[status_slot_i].enable;
-      status_o.loop_mode     = loop_mode[status_slot_i];
-      status_o.pending       = pending[status_slot_i].valid;
-      status_o.slewing       = slew_q[status_slot_i] != '0;
-      status_o.restart       = restart[status_slot_i];
-      status_o.gen           = gen[status_slot_i];
-      status_o.epoch         = epoch_q[status_slot_i];
-      status_o.applied_epoch = applied_epoch_q[status_slot_i];
-      status_o.replaced      = replaced[status_slot_i];
-      status_o.lost          = lost[status_slot_i];
-      status_o.start         = start_q[status_slot_i];
-      status_o.slew_left     = slew_q[status_slot_i];
-      status_o.carr_fcw      = carr_fcw_q[status_slot_i];
-      status_o.code_fcw      = code_fcw_q[status_slot_i];
+    status_wdata.slewing  = s6_q.slew != '0;
+    status_wdata.slew     = s6_q.slew;
+    status_wdata.epoch    = s6_epoch;
+    status_wdata.carr_fcw = s6_q.carr_fcw_next;
+    status_wdata.code_fcw = s6_q.code_fcw_next;
+  end
+
+  cph_ram_1r1w #(
+      .Width($bits(status_copy_t)),
+      .Depth(NumSlots)
+  ) u_status_ram (
+      .clk_i  (clk_i),
+      .re_i   (status_re),
+      .raddr_i(status_slot_i),
+      .rdata_o(status_rdata),
+      .we_i   (commit),
+      .waddr_i(s6_q.slot),
+      .wdata_i(status_wdata)
+  );
+
+  cph_ram_1r1w #(
+      .Width(32),
+      .Depth(NumSlots)
+  ) u_applied_ram (
+      .clk_i  (clk_i),
+      .re_i   (status_re),
+      .raddr_i(status_slot_i),
+      .rdata_o(applied_rdata),
+      .we_i   (applied_we),
+      .waddr_i(s6_q.slot),
+      .wdata_i(s6_epoch)
+  );
+
+  cph_ram_1r1w #(
+      .Width($bits(rx_time_t)),
+      .Depth(NumSlots)
+  ) u_start_ram (
+      .clk_i  (clk_i),
+      .re_i   (status_re),
+      .raddr_i(status_slot_i),
+      .rdata_o(start_rdata),
+      .we_i   (start_we),
+      .waddr_i(s6_q.slot),
+      .wdata_i(s6_q.rx_time)
+  );
+
+  // the copies read as zero until the slot's first write-back, which is its restart visit
+  logic         [NumSlots-1:0] written_q;
+  logic         [NumSlots-1:0] applied_written_q;
+  chan_status_t                status_q;
+  logic                        status_written_q;
+  logic                        status_applied_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q         <= '0;
+      applied_written_q <= '0;
+      status_q          <= '0;
+      status_written_q  <= 1'b0;
+      status_applied_q  <= 1'b0;
+    end else begin
+      if (commit) begin
+        written_q[s6_q.slot] <= 1'b1;
+      end
+      if (applied_we) begin
+        applied_written_q[s6_q.slot] <= 1'b1;
+      end
+
+      status_q         <= '0;
+      status_written_q <= 1'b0;
+      status_applied_q <= 1'b0;
+      if (status_re) begin
+        status_q.open      <= enable[status_slot_i];
+        status_q.loop_mode <= loop_mode[status_slot_i];
+        status_q.pending   <= pending[status_slot_i].valid;
+        status_q.restart   <= restart[status_slot_i];
+        status_q.gen       <= gen[status_slot_i];
+        status_q.replaced  <= replaced[status_slot_i];
+        status_q.lost      <= lost[status_slot_i];
+        status_written_q   <= written_q[status_slot_i];
+        status_applied_q   <= applied_written_q[status_slot_i];
+      end
     end
   end
+
+  always_comb begin
+    status_o = status_q;
+    if (status_written_q) begin
+      status_o.slewing   = status_rdata.slewing;
+      status_o.slew_left = status_rdata.slew;
+      status_o.epoch     = status_rdata.epoch;
+      status_o.carr_fcw  = status_rdata.carr_fcw;
+      status_o.code_fcw  = status_rdata.code_fcw;
+      status_o.start     = start_rdata;
+    end
+    if (status_applied_q) begin
+      status_o.applied_epoch = applied_rdata;
+    end
+  end
+
+  // visits that still write back their slot
+  logic [NumSlots-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    if (s0_active) begin
+      in_flight[s0_slot] = 1'b1;
+    end
+    if (active_q[1]) begin
+      in_flight[s1_q.slot] = 1'b1;
+    end
+    if (active_q[2]) begin
+      in_flight[s2_q.slot] = 1'b1;
+    end
+    if (active_q[3]) begin
+      in_flight[s3_q.slot] = 1'b1;
+    end
+    if (active_q[4]) begin
+      in_flight[s4_q.slot] = 1'b1;
+    end
+    if (active_q[5]) begin
+      in_flight[s5_q.slot] = 1'b1;
+    end
+    if (active_q[6]) begin
+      in_flight[s6_q.slot] = 1'b1;
+    end
+  end
+
+  // register file hazards
+  `CPH_ASSERT(write_back_before_read, state_re |-> !in_flight[read_slot])
+  `CPH_ASSERT(acc_write_back_before_read, acc_re && active_q[6] |-> s6_q.slot != s5_q.slot)
+  `CPH_ASSERT(prior_matches_visit,
+              active_q[6] && !s6_q.init |-> prior.phase == s6_q.phase && prior.frac == s6_q.frac)
+  `CPH_ASSERT(first_write_back_restarts, commit && !written_q[s6_q.slot] |-> s6_q.init)
+  // an OPEN in the cycle of the code settings read discards the visit, so the read needs no
+  // forwarding
+  `CPH_ASSERT(
+      code_read_not_opened,
+      active_q[3] && cmd_valid_i && cmd_i.op == ChanOpen && cmd_slot_i == s3_q.slot |-> !active_d[4])
 
   // frame and pipeline checks
   `CPH_ASSERT(frame_spacing, bus_i.valid |-> !frame_run_q)

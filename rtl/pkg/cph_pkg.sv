@@ -111,6 +111,14 @@ package cph_pkg;
     sec_t sec_phase;
   } update_t;
 
+  // flags of a pending update, kept in flops for the hold-off rule
+  typedef struct packed {
+    logic valid;
+    logic from_loop;
+    logic coh_valid;
+    logic sec_valid;
+  } update_flags_t;
+
   // command path to the engines
   typedef enum logic [2:0] {
     ChanNop      = 3'd0,

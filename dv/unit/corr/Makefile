@@ -22,6 +22,7 @@ VERILOG_SOURCES = \
   $(RTL_DIR)/pkg/cph_pkg.sv \
   $(RTL_DIR)/code/cph_code_step.sv \
   $(RTL_DIR)/code/cph_code.sv \
+  $(RTL_DIR)/common/cph_ram_1r1w.sv \
   $(RTL_DIR)/corr/cph_corr_cmd.sv \
   $(RTL_DIR)/corr/cph_corr_mbox.sv \
   $(RTL_DIR)/corr/cph_corr_engine.sv \
@@ -43,6 +44,7 @@ HOLDOFF_BUILD = $(BUILD_DIR)/holdoff
 holdoff:
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(HOLDOFF_COVERAGE) \
 	  +incdir+$(RTL_DIR)/common --top-module tb_holdoff -Mdir $(HOLDOFF_BUILD) -o Vholdoff \
+	  $(RTL_DIR)/common/cph_ram_1r1w.sv \
 	  $(RTL_DIR)/pkg/cph_pkg.sv $(RTL_DIR)/corr/cph_corr_cmd.sv $(RTL_DIR)/corr/cph_corr_mbox.sv \
 	  $(RTL_DIR)/corr/cph_corr_engine.sv $(FORMAL_DIR)/cph_corr_holdoff.sv $(FORMAL_DIR)/tb_holdoff.sv
 	$(HOLDOFF_BUILD)/Vholdoff +verilator+seed+3 $(HOLDOFF_COVERAGE_FILE)
