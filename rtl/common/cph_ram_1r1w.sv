@@ -6,6 +6,7 @@ module cph_ram_1r1w #(
     parameter bit          WriteFirst = 1'b0
 ) (
     input  logic                     clk_i,
+    input  logic                     rst_ni,
     input  logic                     re_i,
     input  logic [$clog2(Depth)-1:0] raddr_i,
     output logic [        Width-1:0] rdata_o,
@@ -15,7 +16,8 @@ module cph_ram_1r1w #(
 );
 
   // A read returns the word held before any write of the same cycle, or with WriteFirst the word
-  // written. rdata_o keeps the last read word while re_i is low. Contents are not reset.
+  // written. rdata_o keeps the last read word while re_i is low. Contents are not reset, and
+  // rst_ni only disables the checks.
   logic [Width-1:0] array_rdata;
 
 `ifdef CPH_ASAP7_MACROS
@@ -142,39 +144,38 @@ module cph_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  // Reference of the read rule for the checks below. It is cleared at time zero because the
-  // wrapper has no reset, and it only ever compares words that were written.
-  logic [Width-1:0] expect_mem     [Depth];
-  logic [Depth-1:0] expect_written;
-  logic [Width-1:0] expect_rdata;
-  logic             expect_known;
+  // reference of the read rule, which compares only words written since reset
+  logic [Width-1:0] expect_mem       [Depth];
+  logic [Depth-1:0] expect_written_q;
+  logic [Width-1:0] expect_rdata_q;
+  logic             expect_known_q;
 
-  initial begin
-    expect_written = '0;
-    expect_known   = 1'b0;
-  end
-
-  always @(posedge clk_i) begin
-    if (we_i) begin
-      expect_mem[waddr_i]     <= wdata_i;
-      expect_written[waddr_i] <= 1'b1;
-    end
-    if (re_i && WriteFirst && we_i && waddr_i == raddr_i) begin
-      expect_rdata <= wdata_i;
-      expect_known <= 1'b1;
-    end else if (re_i) begin
-      expect_rdata <= expect_mem[raddr_i];
-      expect_known <= expect_written[raddr_i];
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_written_q <= '0;
+      expect_known_q   <= 1'b0;
+    end else begin
+      if (we_i) begin
+        expect_mem[waddr_i]       <= wdata_i;
+        expect_written_q[waddr_i] <= 1'b1;
+      end
+      if (re_i && WriteFirst && we_i && waddr_i == raddr_i) begin
+        expect_rdata_q <= wdata_i;
+        expect_known_q <= 1'b1;
+      end else if (re_i) begin
+        expect_rdata_q <= expect_mem[raddr_i];
+        expect_known_q <= expect_written_q[raddr_i];
+      end
     end
   end
 `endif
 
-  `CPH_ASSERT_KNOWN(read_enable_known, re_i, clk_i, 1'b1)
-  `CPH_ASSERT_KNOWN(write_enable_known, we_i, clk_i, 1'b1)
-  `CPH_ASSERT(read_in_range, re_i |-> 32'(raddr_i) < Depth, clk_i, 1'b1)
-  `CPH_ASSERT(write_in_range, we_i |-> 32'(waddr_i) < Depth, clk_i, 1'b1)
+  `CPH_ASSERT_KNOWN(read_enable_known, re_i)
+  `CPH_ASSERT_KNOWN(write_enable_known, we_i)
+  `CPH_ASSERT(read_in_range, re_i |-> 32'(raddr_i) < Depth)
+  `CPH_ASSERT(write_in_range, we_i |-> 32'(waddr_i) < Depth)
   // every read, also one in the cycle of a write of its address, follows the rule above
-  `CPH_ASSERT(read_rule, expect_known |-> rdata_o == expect_rdata, clk_i, 1'b1)
-  `CPH_COVER(read_during_write, re_i && we_i && raddr_i == waddr_i, clk_i, 1'b1)
+  `CPH_ASSERT(read_rule, expect_known_q |-> rdata_o == expect_rdata_q)
+  `CPH_COVER(read_during_write, re_i && we_i && raddr_i == waddr_i)
 
 endmodule

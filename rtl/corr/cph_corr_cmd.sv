@@ -222,6 +222,7 @@ module cph_corr_cmd
       .WriteFirst(1'b1)
   ) u_open_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (1'b1),
       .raddr_i(read_slot_i),
       .rdata_o(open_rdata),
@@ -236,6 +237,7 @@ module cph_corr_cmd
       .WriteFirst(1'b1)
   ) u_host_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (1'b1),
       .raddr_i(read_slot_i),
       .rdata_o(host_rdata),
@@ -250,6 +252,7 @@ module cph_corr_cmd
       .WriteFirst(1'b1)
   ) u_loop_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (1'b1),
       .raddr_i(read_slot_i),
       .rdata_o(loop_rdata),
@@ -306,6 +309,7 @@ module cph_corr_cmd
       .Depth(NumSlots)
   ) u_code_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (code_read_i),
       .raddr_i(code_slot_i),
       .rdata_o(code_rdata),

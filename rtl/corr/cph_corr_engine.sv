@@ -167,6 +167,7 @@ module cph_corr_engine
       .Depth(NumSlots)
   ) u_state_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (state_re),
       .raddr_i(read_slot),
       .rdata_o(state_rdata),
@@ -449,6 +450,7 @@ module cph_corr_engine
       .Depth(NumSlots)
   ) u_prior_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (acc_re),
       .raddr_i(s5_q.slot),
       .rdata_o(prior_rdata),
@@ -497,6 +499,7 @@ module cph_corr_engine
       .Depth(NumSlots)
   ) u_acc_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (acc_re),
       .raddr_i(s5_q.slot),
       .rdata_o(acc_old_q),
@@ -629,6 +632,7 @@ module cph_corr_engine
       .Depth(NumSlots)
   ) u_status_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (status_re),
       .raddr_i(status_slot_i),
       .rdata_o(status_rdata),
@@ -642,6 +646,7 @@ module cph_corr_engine
       .Depth(NumSlots)
   ) u_applied_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (status_re),
       .raddr_i(status_slot_i),
       .rdata_o(applied_rdata),
@@ -655,6 +660,7 @@ module cph_corr_engine
       .Depth(NumSlots)
   ) u_start_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (status_re),
       .raddr_i(status_slot_i),
       .rdata_o(start_rdata),

@@ -84,6 +84,7 @@ module cph_loop #(
       .Depth(NumChannels)
   ) u_cfg_ram (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .re_i(fifo_pop),
       .raddr_i(AddrWidth'(fifo_head)),
       .rdata_o(cfg_rdata),
