@@ -459,6 +459,8 @@ module cph_corr_engine
       .wdata_i(prior_wdata)
   );
 
+  assign s6_epoch = prior.epoch + 32'(s6_q.epoch_start);
+
   always_comb begin
     prior = prior_rdata;
     if (s6_q.init) begin
@@ -467,7 +469,6 @@ module cph_corr_engine
       prior.code_fcw = s6_q.code_fcw_next;
       prior.first    = 1'b1;
     end
-    s6_epoch              = prior.epoch + 32'(s6_q.epoch_start);
 
     prior_wdata.phase     = s6_q.phase_next;
     prior_wdata.frac      = s6_q.frac_next;
