@@ -98,8 +98,11 @@ second pass.
 Records
 -------
 
-One acquisition record (type 3, channel 0) is offered on ``rec_o`` for every Doppler bin, in bin
-order. Each record is a set of one (``first`` and ``last`` set, ``count`` 1). The record writer
+One acquisition record (type 3, channel 0) is offered for every Doppler bin, in bin order. The
+record writer reads it beat by beat (``rec_rd_i``, ``rec_beat_o``) and takes it with
+``rec_ready_i``. A beat returns two cycles after its read and is taken from the record in the
+cycle of the read, because the next record can replace this one at the edge that ends the cycle of
+ready. Each record is a set of one (``first`` and ``last`` set, ``count`` 1). The record writer
 fills in the sequence number.
 
 .. list-table::
@@ -191,7 +194,7 @@ register writes do not disturb a running search.
      - receiver time of the first captured sample, zero after reset
    * - ``ACQ_CYCLES``
      - ``search_cycles``
-     - cycles from the first sample of the first pass to the cycle in which the last record is taken, counted while the search runs and held afterwards
+     - cycles from the first sample of the first pass to the cycle in which the last record is accepted, counted while the search runs and held afterwards. A record is accepted at its first beat read, or at its ready when the ring drops it
 
 ``done_o`` pulses for one cycle when ``busy`` falls, after a complete search and after an abort.
 
@@ -203,7 +206,7 @@ Capture takes 160,000 samples of the bus, 1.44 M cycles at nine cycles per sampl
 
    ``search_cycles`` = 16 · *D* · *L* + 380
 
-when records are taken at once. The 380 cycles are the drain of the last pass up to bin 3999, the
+when records are accepted at once. The 380 cycles are the drain of the last pass up to bin 3999, the
 magnitude and tracker pipelines, the divider and the record. The full search of 21 Doppler bins with
 1 ms coherent length and four non-coherent sums (*L* = 16,000) takes 5,376,380 cycles, under the
 limit of 5.5 M. With ``capture`` = 0 the first pass starts up to 4001 cycles after the command while
@@ -218,7 +221,7 @@ Special cases
 
 An abort (``abort_i``) stops the capture or the search in the next cycle. The sample pipeline, the
 drain, the non-coherent update and the tracker are cleared, and no further record is offered. A
-record already offered when the abort arrives stays on ``rec_o`` until it is taken, as the
+record already offered when the abort arrives stays offered until it is taken, as the
 valid-ready handshake requires. An aborted capture leaves no valid snapshot.
 
 ``start_i`` is ignored while the engine is busy, and also when ``capture`` is 0 and no valid

@@ -23,12 +23,14 @@ module cph_corr_engine
     output chan_status_t                status_o,
     output logic         [NumSlots-1:0] rec_pending_o,
     input  slot_t                       rec_slot_i,
+    input  beat_rd_t                    rec_rd_i,
     input  logic                        rec_take_i,
-    output mbox_entry_t                 rec_entry_o,
+    output logic         [        63:0] rec_beat_o,
+    output logic                        rec_busy_o,
     output logic         [NumSlots-1:0] loop_pending_o,
     input  slot_t                       loop_slot_i,
     input  logic                        loop_take_i,
-    output mbox_entry_t                 loop_entry_o,
+    output mbox_loop_t                  loop_entry_o,
     output logic                        loop_dump_valid_o,
     output slot_t                       loop_dump_slot_o,
     output snap_wr_t                    snap_o,
@@ -469,7 +471,9 @@ module cph_corr_engine
       prior.code_fcw = s6_q.code_fcw_next;
       prior.first    = 1'b1;
     end
+  end
 
+  always_comb begin
     prior_wdata.phase     = s6_q.phase_next;
     prior_wdata.frac      = s6_q.frac_next;
     prior_wdata.carr_fcw  = s6_q.carr_fcw_next;
@@ -549,8 +553,10 @@ module cph_corr_engine
       .wr_loop_i        (loop_mode[s6_q.slot]),
       .rec_pending_o    (rec_pending_o),
       .rec_slot_i       (rec_slot_i),
+      .rec_rd_i         (rec_rd_i),
       .rec_take_i       (rec_take_i),
-      .rec_entry_o      (rec_entry_o),
+      .rec_beat_o       (rec_beat_o),
+      .rec_busy_o       (rec_busy_o),
       .loop_pending_o   (loop_pending_o),
       .loop_slot_i      (loop_slot_i),
       .loop_take_i      (loop_take_i),

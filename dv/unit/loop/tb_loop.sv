@@ -30,6 +30,8 @@ module tb_loop;
   int channels;
   int sig_mode;
   int amplitude_milli;
+  int cn0_groups;
+  int cn0_step_centi;
   int dopp_start_mhz;
   int dopp_offset_mhz;
   int dopp_fine_nhz;
@@ -80,7 +82,10 @@ module tb_loop;
   slot_t [NumEngines-1:0] dump_slot;
   chan_t take_sel;
   logic take;
-  mbox_entry_t entry;
+  chan_t read_sel;
+  logic read;
+  logic read_ready;
+  mbox_loop_t entry;
   gen_t [NumChannels-1:0] gen;
   logic cfg_valid;
   chan_t cfg_chan;
@@ -95,8 +100,9 @@ module tb_loop;
     .rst_ni(rst_n),
     .dump_valid_i(dump_valid),
     .dump_slot_i(dump_slot),
-    .take_sel_o(take_sel),
-    .take_o(take),
+    .take_ready_i(read_ready),
+    .take_sel_o(read_sel),
+    .take_o(read),
     .entry_i(entry),
     .gen_i(gen),
     .cfg_valid_i(cfg_valid),
@@ -147,8 +153,39 @@ module tb_loop;
   assign cfg_valid = py_cfg_valid || hook_cfg_valid;
   assign cfg_chan = hook_cfg_valid ? hook_cfg_chan : py_cfg_chan;
   assign cfg = hook_cfg_valid ? hook_cfg : py_cfg;
-  // the entry is scrambled outside the take cycle, so a copy taken at any other time shows
-  always @(take_sel or take) entry = take ? mbox[take_sel] : ~mbox[take_sel];
+  // The mailbox is read a cycle before the loop takes the entry, and record reads hold the port
+  // in bursts of several cycles. take and take_sel mark the cycle in which the loop captures the
+  // entry, which is scrambled outside that cycle, so a copy taken at any other time shows.
+  mbox_loop_t entry_q;
+  int busy_left;
+
+  function automatic mbox_loop_t loop_view(mbox_entry_t full);
+    mbox_loop_t view;
+    view.epoch = full.hdr.epoch;
+    view.carr_fcw_next = full.hdr.carr_fcw_next;
+    view.code_fcw_next = full.hdr.code_fcw_next;
+    view.gen = full.hdr.gen;
+    view.applied = full.hdr.flags.applied;
+    view.from_loop = full.hdr.flags.loop;
+    view.sums = full.sums;
+    return view;
+  endfunction
+
+  always @(posedge clk) begin
+    take <= read;
+    take_sel <= read_sel;
+    if (read) begin
+      entry_q <= loop_view(mbox[read_sel]);
+    end
+    if (busy_left > 0) begin
+      busy_left <= busy_left - 1;
+    end else if ($urandom_range(63) == 0) begin
+      busy_left <= 8;
+    end
+    read_ready <= busy_left <= 1;
+  end
+
+  always_comb entry = take ? entry_q : ~entry_q;
 
   initial begin
     done = 1'b0;
@@ -161,6 +198,10 @@ module tb_loop;
     loop_mode = '0;
     mbox_flag = '0;
     cycle = 0;
+    take = 1'b0;
+    take_sel = '0;
+    busy_left = 0;
+    read_ready = 1'b1;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -267,13 +308,23 @@ module tb_loop;
     endcase
   endfunction
 
+  // channels in cn0_groups groups, each cn0_step_centi hundredths of a dB below the one before
+  function automatic real channel_amplitude(int ch);
+    real amp;
+    amp = real'(amplitude_milli) / 1000.0;
+    if (cn0_groups > 1) begin
+      amp = amp * 10.0 ** (-real'((ch % cn0_groups) * cn0_step_centi) / 2000.0);
+    end
+    return amp;
+  endfunction
+
   // one epoch of one channel from the truth and the NCOs in effect, added to the open interval
   task automatic correlate(int ch, int k);
     real df, amp, mean_phase, tau, half, re, im, sign, rc, rate, data_sign;
     real shape[3];
     int base, words;
     df = freq_true[ch] - fcw_hz(carr_fcw[ch]);
-    amp = real'(amplitude_milli) / 1000.0 * sinc(df * Period);
+    amp = channel_amplitude(ch) * sinc(df * Period);
     mean_phase = phase_err[ch] + df * Period / 2.0 + rate_true * Period * Period / 6.0;
     rc = real'(code_fcw[ch]) * SampleRate / Fcw;
     rate = chip_rate() * (1.0 + freq_true[ch] / carrier());
@@ -363,7 +414,7 @@ module tb_loop;
   int busy_cycles;
 
   always @(posedge clk) begin
-    if (dut.fifo_empty && dut.state_q == '0 && !hook_cfg_valid && dump_valid == '0) begin
+    if (dut.u_intake.count_q == '0 && dut.state_q == '0 && !hook_cfg_valid && dump_valid == '0) begin
       quiet <= quiet + 1;
     end else begin
       quiet <= 0;
@@ -383,6 +434,7 @@ module tb_loop;
     int index;
     int applied_coh;
     int applied_sec;
+    cplx_t tracked;
     string path;
 
     burst_max = 0;
@@ -505,12 +557,13 @@ module tb_loop;
           mbox[ch].hdr.flags.loop = from_loop;
         end
         if (record_on != 0) begin
-          $fdisplay(result_fd, "%0d %0d %.9e %.9e %0d %0d %0d %0d %0d %0d %0d %0d %0d", k, ch,
-                    last_phase[ch], last_tau[ch], status[ch], dumped[ch], length, index,
-                    t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code);
+          tracked = (sig_mode == 2) ? mbox[ch].sums[SumPilotPrompt] : mbox[ch].sums[SumDataPrompt];
+          $fdisplay(result_fd, "%0d %0d %.9e %.9e %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", k,
+                    ch, last_phase[ch], last_tau[ch], status[ch], dumped[ch], length, index,
+                    t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code,
+                    tracked.i, tracked.q);
         end
       end
-      entry = take ? mbox[take_sel] : ~mbox[take_sel];
 
       // dumps of one sample, slot by slot
       expected = 0;
