@@ -293,19 +293,33 @@ module cph_corr_cmd
 
   // Code settings are read for the code generator request in the next cycle. An OPEN written in
   // the cycle of that read discards the visit, so the word needs no forwarding.
-  slot_cfg_t code_wdata;
-  slot_cfg_t code_rdata;
+  typedef struct packed {
+    sig_e                 sig;
+    logic [26:0]          code0;
+    logic [26:0]          code1;
+    logic [12:0]          code2;
+    chip_t                code_len;
+    chip_t                short_len;
+    logic [SecPeriod-1:0] nh_data;
+    logic [SecPeriod-1:0] nh_pilot;
+  } code_word_t;
+
+  code_word_t code_wdata;
+  code_word_t code_rdata;
 
   always_comb begin
-    code_wdata              = cmd_i.cfg;
-    code_wdata.enable       = 1'b0;
-    code_wdata.band         = BandL1;
-    code_wdata.rec_en       = 1'b0;
-    code_wdata.half_spacing = '0;
+    code_wdata.sig       = cmd_i.cfg.sig;
+    code_wdata.code0     = cmd_i.cfg.code0;
+    code_wdata.code1     = cmd_i.cfg.code1;
+    code_wdata.code2     = cmd_i.cfg.code2;
+    code_wdata.code_len  = cmd_i.cfg.code_len;
+    code_wdata.short_len = cmd_i.cfg.short_len;
+    code_wdata.nh_data   = cmd_i.cfg.nh_data;
+    code_wdata.nh_pilot  = cmd_i.cfg.nh_pilot;
   end
 
   cph_ram_1r1w #(
-      .Width($bits(slot_cfg_t)),
+      .Width($bits(code_word_t)),
       .Depth(NumSlots)
   ) u_code_ram (
       .clk_i  (clk_i),
@@ -318,7 +332,17 @@ module cph_corr_cmd
       .wdata_i(code_wdata)
   );
 
-  assign code_cfg_o  = code_rdata;
+  always_comb begin
+    code_cfg_o           = '0;
+    code_cfg_o.sig       = code_rdata.sig;
+    code_cfg_o.code0     = code_rdata.code0;
+    code_cfg_o.code1     = code_rdata.code1;
+    code_cfg_o.code2     = code_rdata.code2;
+    code_cfg_o.code_len  = code_rdata.code_len;
+    code_cfg_o.short_len = code_rdata.short_len;
+    code_cfg_o.nh_data   = code_rdata.nh_data;
+    code_cfg_o.nh_pilot  = code_rdata.nh_pilot;
+  end
 
   assign enable_o    = enable_q;
   assign band_o      = band_q;
