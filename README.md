@@ -79,7 +79,7 @@ with no glue, and it reuses only the engine's common wrappers.
 | `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
 | `make coverage` | line, branch and cover-point coverage of every test folder |
 | `make synth` | full-size synthesis and timing on ASAP7 at 360 MHz, with cells and area per unit (not in CI) |
-| `make pnr` | layout of `cph_code`, `cph_fe` and `cph_acq` (eight correlators), one unit at a time, through the OpenROAD flow (not in CI) |
+| `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators) and `cph_corr` (one engine), one unit at a time, through the OpenROAD flow (not in CI) |
 | `make gate` | the flow's netlist of the whole block at one engine and 32 correlators (`make synth-reduced`) in Icarus: a C/A channel to dump records, and the control outputs known after reset from X (not in CI) |
 
 The test command, which `.ci/run` calls after installing the Python packages, is
@@ -147,18 +147,18 @@ Cells and area per unit of the full-size default build (`make synth`, the units 
 | total | 818,578 | 126,467 |
 
 The layout takes units one at a time because the whole block does not fit one layout run: even at
-one engine and 32 correlators it is 248,881 cells (`make synth-reduced`). `make pnr` lays out `cph_code`, `cph_fe` and
-`cph_acq` from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), with input and output
+one engine and 32 correlators it is 248,881 cells (`make synth-reduced`). `make pnr` lays out `cph_code`, `cph_fe`,
+`cph_acq` and `cph_corr` from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), with input and output
 delays of 30% of the period (maximum) and 2% (minimum) on every port.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | an engine of `cph_corr` is about 98,600 cells, `cph_loop` 72,800 and `cph_meas` 52,700, past what routes in a session (about 30,000 cells an hour and 18 GB for 60,000 cells); `cph_host` (22,700 cells) has 3,431 port bits, more pins than the perimeter of its core takes at the flow's pitch, of which 1,152 are the loop status of every channel and 907 the staging outputs of the commands, loops, TIC and acquisition |
+| `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | `cph_loop` is about 72,800 cells and `cph_meas` 52,700, past what routes in a session (about 30,000 cells an hour and 18 GB for 60,000 cells); `cph_host` (22,700 cells) has 3,431 port bits, more pins than the perimeter of its core takes at the flow's pitch, of which 1,152 are the loop status of every channel and 907 the staging outputs of the commands, loops, TIC and acquisition |
 | `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | its first run failed with unknown bits in the first dump's sums; a waveform showed the netlist clearing a sum as `~a & a` of accumulator flops that have no reset and were never written, which Icarus keeps unknown; the test now gives flops without reset random values before reset, as the RTL tests do, and a run shortened to the first dump then matched the model bit for bit (31 minutes), but no full run (about an hour) finished with a recorded result before this release |
 | `cph_code` and `cph_fe` were laid out before the 30 ps hold margin was added to `syn/config.mk` | both passed hold without it; `cph_acq` needed it and was laid out again with it |
-| `cph_corr` holds its per-slot state and mailbox in flops, about 98,600 cells per engine and half of the block | each array stays under the 4,096-bit flop limit, but state that is read one slot per cycle belongs in a register file (the platform's 1R1W `fakeregfile` macros), which would cut the engine by more than half; not changed in this release |
+| `cph_corr` at one engine is in `make pnr` but has no recorded layout, and the per-unit table above predates its register files | with the slot state, sums, update words and mailbox in `fakeregfile_32x46` macros, one engine with its code generator synthesizes to 24,494 cells and 8,564 µm² with 49 macros, worst setup slack +552.8 ps at the slow corner (flow synthesis of `syn/config_pnr.mk`, `CPH_PNR_UNIT=cph_corr`); neither its layout nor the full-size `make synth` was run after the change |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
