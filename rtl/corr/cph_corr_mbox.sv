@@ -122,6 +122,7 @@ module cph_corr_mbox
       .Depth(NumRows)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
       .rdata_o(ram_rdata),

@@ -128,6 +128,7 @@ module cph_meas_set
         .Depth(NumSlots)
     ) u_bank (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (bank_read[e]),
         .raddr_i(SlotWidth'(bank_slot)),
         .rdata_o(bank_rdata[e]),

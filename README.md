@@ -80,7 +80,7 @@ with no glue, and it reuses only the engine's common wrappers.
 | `make coverage` | line, branch and cover-point coverage of every test folder |
 | `make synth` | full-size synthesis and timing on ASAP7 at 360 MHz, with cells and area per unit (not in CI) |
 | `make synth-aj` | synthesis and timing of the anti-jam block from `syn/config_aj.mk` (not in CI) |
-| `make pnr` | layout of `cph_code`, `cph_fe` and `cph_acq` (eight correlators), one unit at a time, through the OpenROAD flow (not in CI) |
+| `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators) and `cph_corr` (one engine), one unit at a time, through the OpenROAD flow (not in CI) |
 | `make gate` | the flow's netlist of the whole block at one engine and 32 correlators (`make synth-reduced`) in Icarus: a C/A channel to dump records, and the control outputs known after reset from X (not in CI) |
 
 The test command, which `.ci/run` calls after installing the Python packages, is
@@ -148,8 +148,8 @@ Cells and area per unit of the full-size default build (`make synth`, the units 
 | total | 818,578 | 126,467 |
 
 The layout takes units one at a time because the whole block does not fit one layout run: even at
-one engine and 32 correlators it is 248,881 cells (`make synth-reduced`). `make pnr` lays out `cph_code`, `cph_fe` and
-`cph_acq` from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), with input and output
+one engine and 32 correlators it is 248,881 cells (`make synth-reduced`). `make pnr` lays out `cph_code`, `cph_fe`,
+`cph_acq` and `cph_corr` from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), with input and output
 delays of 30% of the period (maximum) and 2% (minimum) on every port.
 
 ## Anti-jam front end: measured results
@@ -193,10 +193,10 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | this revision moved the dump mailbox into a register file, reads every record source by beat and the loop status by channel, and keeps the loop configuration in the loop's state RAM; synthesized alone with the flow (before the last loop changes were merged), `cph_loop` is 37,875 cells (was 77,781) and `cph_meas` 52,231 cells, whose snapshot banks still build from flops until the two-port RAM wrapper maps to the platform's register-file macros; `cph_host` has 2,311 port bits (was 5,337), still more than a few hundred, because the command, loop, TIC and acquisition configuration and the channel status leave it as whole structs; no layout of these units was started in this revision |
+| `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | this revision moved the dump mailbox into a register file, reads every record source by beat and the loop status by channel, and keeps the loop configuration in the loop's state RAM; synthesized alone with the flow (before the last loop changes were merged), `cph_loop` is 37,875 cells (was 77,781) and `cph_meas` 52,231 cells, whose snapshot banks still build from flops until the two-port RAM wrapper maps to the platform's register-file macros; `cph_host` has 2,311 port bits (was 5,337), still more than a few hundred, because the command, loop, TIC and acquisition configuration and the channel status leave it as whole structs; no layout of these units was started in this revision |
 | `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | its first run failed with unknown bits in the first dump's sums; a waveform showed the netlist clearing a sum as `~a & a` of accumulator flops that have no reset and were never written, which Icarus keeps unknown; the test now gives flops without reset random values before reset, as the RTL tests do, and a run shortened to the first dump then matched the model bit for bit (31 minutes), but no full run (about an hour) finished with a recorded result before this release |
 | `cph_fe` was laid out before the 30 ps hold margin was added to `syn/config.mk` | it passed hold without it; `cph_code` and `cph_acq` were laid out again with it, and a new layout of `cph_fe` had not finished when this revision was made |
-| `cph_corr` holds its per-slot state in flops, about 98,600 cells per engine and half of the block | the mailbox is in a register file now; the slot state and sums in register files, with the two-port RAM wrapper mapped to the platform's `fakeregfile` macros, were not ready for this revision |
+| `cph_corr` at one engine is in `make pnr` but has no recorded layout, and the per-unit table above predates its register files | with the slot state, sums, update words and mailbox in `fakeregfile_32x46` macros, one engine with its code generator synthesizes to 24,494 cells and 8,564 µm² with 49 macros, worst setup slack +552.8 ps at the slow corner (flow synthesis of `syn/config_pnr.mk`, `CPH_PNR_UNIT=cph_corr`); neither its layout nor the full-size `make synth` was run after the change |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |

@@ -46,6 +46,9 @@ higher than the nominal rate of `top::test_ca_one_channel`, so that two code epo
 | `fakeram7_128x64` | 7 bits | 64 bits |
 | `fakeram7_256x256` | 8 bits | 256 bits |
 | `fakeram7_2048x39` | 11 bits | 39 bits |
+| `fakeregfile_32x46` | 5 bits | 46 bits |
+| `fakeregfile_64x64` | 6 bits | 64 bits |
+| `fakeregfile_128x64` | 7 bits | 64 bits |
 
 The pins are those of the platform LEF views and the read delay is the clock-to-`rd_out` delay of the
 liberty views (0.218 ns for all three). With `ce_in` high and `we_in` low the addressed word appears on
@@ -53,6 +56,15 @@ liberty views (0.218 ns for all three). With `ce_in` high and `we_in` low the ad
 and `rd_out` becomes unknown, because the views give no read data for a write cycle. With `ce_in` low
 `rd_out` holds. An unknown `ce_in` or `we_in` makes the addressed word unknown, and an unknown address
 in a write makes the whole array unknown. The contents start unknown.
+
+The three register files share `cph_fakeregfile_model.v`. They have a read port (`rclk`, `ren_in`,
+`raddr_in`, `rdata_out`) and a write port with a bit mask (`wclk`, `wen_in`, `waddr_in`, `wdata_in`,
+`wmask_in`), and the same read delay. With `ren_in` high the addressed word appears on `rdata_out`
+0.218 ns after the rising edge of `rclk`, and a word written at the same edge is read as it was
+before the write, which is the rule of the RAM wrapper. With `ren_in` low `rdata_out` holds. With
+`wen_in` high the bits whose mask bit is set are written. An unknown enable or mask bit makes the
+bits it may have written unknown, an unknown write address the whole array, and an unknown read
+enable or address the read data.
 
 ## Simulator
 
@@ -65,7 +77,8 @@ the unchanged `top::test_ca_one_channel` (about 795,000 cycles, some 32 hours in
 
 Runs on netlists of the reduced build synthesized by the flow (Yosys 0.69) on the day of this
 revision, each of about 250,000 cells with about 24,300 flops without reset, 20,700 flops with
-asynchronous reset and ten macros (eight `fakeram7_128x64`, two `fakeram7_2048x39`):
+asynchronous reset and ten macros (eight `fakeram7_128x64`, two `fakeram7_2048x39`). Netlists
+that hold the register files of the correlator engine and the loop configuration have not been run:
 
 | check | result | run time |
 |---|---|---|
