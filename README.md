@@ -178,7 +178,7 @@ no-interference cases use the reset values.
 | CW at J/N 40 dB and pulse pairs at 60 dB on L5 | at most 2.5 dB, notch engaged through every blank | 9.40 dB, sections engaged and released 987 times (missed) | model | `make test`, `dv/aj/targets` test_cw_and_pulses |
 | notch shift, 1-chip spacing | within 10% or 1 ns of the prediction | engine: 87.1 ns against 64.5 ns (C/A, 0.5 MHz) and -2.87 ns against 0.40 ns (C/A, 2 MHz) (missed); model: 91.0 ns against 64.5 ns (C/A, 0.5 MHz, missed), -0.52 ns against 0.40 ns (C/A, 2 MHz) and -2.76 ns against -2.20 ns (L5, 1 MHz) | RTL with the engine, model | `make test`, `dv/aj/system` test_notch_shift_500khz, test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model |
 | tracking through a CW at J/N 40 dB on L1 | lock held, reported C/N0 against the interference-free channel | lock held on every TIC outside the switch-on, 0.36 dB (0.5 MHz) and -0.13 dB (2 MHz) | RTL with the engine | `make test`, `dv/aj/system` test_track_through_cw |
-| synthesis of the anti-jam block | 360 MHz at the slow corner | 114,556 cells, 15,263 µm², worst setup slack +143.1 ps at WC (+940.2 ps after `repair_design`) and +1,438.4 ps at BC, before placement, on the notch before its change to the predictor section | RTL | `make synth-aj` |
+| synthesis of the anti-jam block | 360 MHz at the slow corner | 103,310 cells, 13,998 µm² (notch 50,229, regs 15,272, quant 14,676, blank 11,880, in 11,248), worst setup slack -344.5 ps at WC before `repair_design`, on the unbuffered fanout of `penable_i` into the read-data flops of `cph_aj_regs`, +968.5 ps at WC after `repair_design` and +1,344.7 ps at BC, before placement | RTL | `make synth-aj` |
 | RTL against the model | every output sample of every case | 32 cases of 20,000 samples, all bit-exact | RTL | `make test`, `dv/aj/targets` test_rtl_matches_model |
 
 The system test runs `cph_aj_top` into `cph_top` for 200,000 samples (about 200 s of simulation after a
@@ -210,4 +210,5 @@ RTL runs in parallel).
 | Anti-jam: a CW at J/N 40 dB with pulse pairs at 60 dB on L5 costs 9.40 dB against 2.5 dB, and sections engage and release 987 times | the blanker sits ahead of the notches, so its floor holds the CW and only pulse samples above five times the CW envelope are blanked; the rest of each pulse reaches the sections (test_cw_and_pulses, expected failure) |
 | Anti-jam: the notch shift differs from the specification's prediction | the prediction uses the frozen response of the engaged zeros, but the zero keeps adapting to the signal and noise near the CW, which changes the response: 87.1 ns measured by the engine against 64.5 ns at 0.5 MHz (91.0 ns in the model on the full code; 78 ns at `mu_shift` 15 and 167 ns at 12), and -2.87 ns against 0.40 ns at 2 MHz on the 40-chip code of the system test (-0.52 ns in the model on the full code) (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) |
 | Anti-jam: its 30 planted faults (m31 to m60) are drawn and committed but are not yet run by `make mutants` in CI | each one builds the anti-jam top in Verilator and runs its 25 top-level tests, about four minutes on this machine; the nine that were run outside CI (m31 to m39, `dv/mutants/run.sh m31 ...`) were all killed except m38, which writes a zero as `1'b0` instead of `'0` and is equivalent (its eqy check is in `dv/mutants/equiv`, not yet run) |
+| Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +968.5 ps, and no layout of the block was run (`make synth-aj`) |
 | Anti-jam: pytest expected failures show as skipped in the `make test` summary | `dv/aj/targets` marks its known failures as strict pytest xfails, which the junit results report as skipped |
