@@ -117,13 +117,14 @@ for dir in $(TEST_DIRS); do \
       match($$0, / name="[^"]*"/); tn=substr($$0, RSTART+7, RLENGTH-8); \
       split($$0, parts, "</testcase>"); body=parts[1]; \
       st="pass"; if (body ~ /<failure|<error/) st="FAIL"; else if (body ~ /<skipped/) st="skipped"; \
-      print cls "." tn, st }' $$f; done); \
+      print cls "." tn "\t" st }' $$f; done); \
   if [ -z "$$rows" ]; then \
     printf '%-52s %s\n' "$$name (no results)" "FAIL (exit $$rc)"; failed=$$((failed+1)); status=1; continue; \
   fi; \
   dirfail=0; \
-  while read -r test st; do \
-    if [ "$$st" = pass ] && grep -Eq "$${test//./\\.} (passed|xfailed): (failed|errored) as expected" $$out.log; then \
+  while IFS=$$'\t' read -r test st; do \
+    if [ "$$st" = pass ] && grep -qF -e "$$test passed: failed as expected" -e "$$test passed: errored as expected" \
+        -e "$$test xfailed: failed as expected" -e "$$test xfailed: errored as expected" $$out.log; then \
       st=expected-fail; known=$$((known+1)); \
     fi; \
     case $$st in \
