@@ -244,6 +244,10 @@ Stream tests
      - every set bit-exact with its sequence and index, read between ``STATS_SEQ`` reads, a window
        restart by a ``STATS_WINDOW`` write, and ``BLANK_FRAC`` set and not set
      - Statistics
+   * - ``aj::test_restart_while_latching``
+     - a ``STATS_WINDOW`` write between the last strobe of a window and the latch of its set, the set
+       latched as the model has it and the next window restarted
+     - Statistics
    * - ``aj::test_events``
      - every engage and release record read after it happens, ``STATE`` with it, and each record seen
      - Notch cascade, Registers

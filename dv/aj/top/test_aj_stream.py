@@ -444,6 +444,39 @@ async def test_stats_sets(dut):
     check(problems, bench.log)
 
 
+
+@cocotb.test()
+async def test_restart_while_latching(dut):
+    """A STATS_WINDOW write while the set of a finished window is being latched restarts the next
+    window and leaves that set as the model has it."""
+    bench = Bench(dut, seed=23)
+    await bench.start()
+    await configure(bench, [MODES["three notch sections"], MODES["fixed blanker and clip"],
+                            dict(MODES["gain loop"], dc_en=1, blank_en=1)])
+    await bench.write(REG["STATS_WINDOW"], 8)
+    count = 1600
+    adc_i, adc_q = mixed(count, seed=23)
+    gaps = np.full(count, 9)
+    start = bench.now() + 60
+    cycles = start + np.concatenate([[0], np.cumsum(gaps[:-1])])
+    # the write lands between the strobe of frame 255 and the latch of its set
+    restart = [Command(int(cycles[255]) + 8, REG["STATS_WINDOW"], 9)]
+    planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start, restart))
+    latches = [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
+    commands = restart + stats_commands(latches)
+    run = bench.prepare(adc_i, adc_q, gaps, start, commands)
+    await bench.arm(run)
+    await bench.finish(run)
+    expected = bench.expect(run)
+    problems = []
+    if not expected.stats or expected.stats[0].frame != 255:
+        problems.append(f"the model latched no set at frame 255: {[s.frame for s in expected.stats]}")
+    bench.check_commands(run.commands, problems)
+    bench.check_outputs(run, expected, problems)
+    check_stats(run, expected, problems)
+    bench.check_tb(problems)
+    check(problems, bench.log)
+
 def check_live_reads(run, expected, problems):
     """Reads of STATE and the event registers against every state the model allows at their cycle."""
     for cmd in run.commands:

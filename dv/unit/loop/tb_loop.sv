@@ -174,13 +174,15 @@ module tb_loop;
   chan_t hook_cfg_chan;
   loop_cfg_t hook_cfg;
 
-  // LOOPS writes for a channel that never dumps, every stress_period cycles for 20 epochs from
-  // hook_epoch, meet the loop's own accesses to its RAM
+  // LOOPS writes for a channel that never dumps, in one cycle of every stress_period on average
+  // for 20 epochs from hook_epoch, meet the loop's own accesses to its RAM. The cycles are drawn
+  // at random because a fixed period locks to the loop's own schedule after the first wait and
+  // then never meets a commit.
   logic stress_cfg_valid;
 
   always @(negedge clk) begin
     stress_cfg_valid = stress_ch >= 0 && epoch_now >= hook_epoch && epoch_now < hook_epoch + 20 &&
-        cycle % stress_period == 0;
+        $urandom_range(stress_period - 1) == 0;
   end
 
   always @(posedge clk) begin
