@@ -114,8 +114,8 @@ is listed under known issues, including a gate-level test with no recorded pass.
 | layout, `cph_fe` | same | 44,865 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,059.2 ps (WC) and +1,497.7 ps (BC), hold slack +50.3 ps (WC) and +16.1 ps (BC) | `make pnr` |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (673 s in Icarus); the C/A dump test has no recorded full pass (see known issues) | `make gate` |
-| coverage | 90% of lines and branches | 98.9% of lines, 97.2% of branches, 31 of 31 cover points hit | `make coverage` |
-| planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy, 1 waived, in the last full run; this revision retired m30, whose line is gone, and drew m61 | `make mutants` |
+| coverage | 90% of lines and branches | 99.0% of lines, 97.9% of branches over the engine and the anti-jam block; 51 of 53 cover points in that run, and the two it missed (`LoopCommitWaits`, `RestartWhileLatching`) were then hit by a changed loop bench and a new anti-jam test, each run alone with coverage on | `make coverage` |
+| planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place | `make mutants` |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
