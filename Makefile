@@ -107,8 +107,8 @@ elab-%:
 define summarize_tests
 status=0; passed=0; failed=0; skipped=0; known=0; \
 printf '%-52s %s\n' test result; \
-for dir in $(TEST_DIRS); do \
-  name=$$(basename $$dir); case $$dir in */dv/aj/*) name=aj-$$name;; esac; \
+for pair in $(foreach dir,$(TEST_DIRS),$(dir):$(call test_name,$(dir))); do \
+  dir=$${pair%%:*}; name=$${pair##*:}; \
   out=$(BUILD_DIR)/test/$$name; rc=$$(cat $$out.rc); \
   files=$$(find $$out $$dir -maxdepth 4 -name 'results*.xml' -newer $$out.stamp 2>/dev/null || true); \
   rows=$$(for f in $$files; do \
