@@ -365,10 +365,15 @@ async def test_stats_ready_collision(dut):
     check(problems, bench.log)
 
 
-def stats_commands(latch_cycles, tag="stats"):
+def latch_cycles(planned):
+    """The cycle in which each planned statistics set is latched."""
+    return [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
+
+
+def stats_commands(latches, tag="stats"):
     """A full set read after each latch, starting six cycles after it."""
     commands = []
-    for k, latch in enumerate(latch_cycles):
+    for k, latch in enumerate(latches):
         for j, addr in enumerate(stats_addresses()):
             commands.append(Command(latch + 6 + 2 * j, addr, write=False, tag=(tag, k, addr)))
     return commands
@@ -414,7 +419,7 @@ async def test_stats_sets(dut):
     # a STATS_WINDOW write inside the sixth window restarts it at nine bits
     restart = [Command(int(cycles[1400]) + 3, REG["STATS_WINDOW"], 9)]
     planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start, restart))
-    latches = [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
+    latches = latch_cycles(planned)
     commands = restart + stats_commands(latches)
     for k, latch in enumerate(latches):
         commands.append(Command(latch + 100, REG["STATUS"], write=False, tag=("status", k)))
@@ -462,7 +467,7 @@ async def test_restart_while_latching(dut):
     # the write lands between the strobe of frame 255 and the latch of its set
     restart = [Command(int(cycles[255]) + 8, REG["STATS_WINDOW"], 9)]
     planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start, restart))
-    latches = [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
+    latches = latch_cycles(planned)
     commands = restart + stats_commands(latches)
     run = bench.prepare(adc_i, adc_q, gaps, start, commands)
     await bench.arm(run)
@@ -503,6 +508,16 @@ def event_reads(band, section, cycle):
             for name in names]
 
 
+def reads_after_events(planned):
+    """The event record and STATE of each planned event, read 40 cycles after its frame."""
+    reads = []
+    for event in planned.events:
+        at = int(planned.frame_cycles[event.frame]) + 40
+        reads += event_reads(event.band, event.section, at)
+        reads.append(Command(at, band_reg(event.band, "STATE"), write=False, tag=("state", event.band)))
+    return reads
+
+
 @cocotb.test()
 async def test_events(dut):
     """Every engage and release record: z0, the first output index it affects, the count and the state."""
@@ -522,11 +537,7 @@ async def test_events(dut):
     problems = []
     if len(planned.events) < 6 or all(e.engage for e in planned.events):
         problems.append(f"{len(planned.events)} events in the stimulus, too few or no release")
-    reads = []
-    for event in planned.events:
-        at = int(planned.frame_cycles[event.frame]) + 40
-        reads += event_reads(event.band, event.section, at)
-        reads.append(Command(at, band_reg(event.band, "STATE"), write=False, tag=("state", event.band)))
+    reads = reads_after_events(planned)
     run = bench.prepare(adc_i, adc_q, gaps, start, place([], reads))
     await bench.arm(run)
     await bench.finish(run)
@@ -570,13 +581,9 @@ async def test_notch_at_reset_settings(dut):
             if kinds != wanted.get((band, section), set()):
                 problems.append(f"band {band} section {section}: engage and release {sorted(kinds)} in the stimulus")
 
-    latches = [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
+    latches = latch_cycles(planned)
     fixed = stats_commands(latches)
-    reads = []
-    for event in planned.events:
-        at = int(planned.frame_cycles[event.frame]) + 40
-        reads += event_reads(event.band, event.section, at)
-        reads.append(Command(at, band_reg(event.band, "STATE"), write=False, tag=("state", event.band)))
+    reads = reads_after_events(planned)
     run = bench.prepare(adc_i, adc_q, gaps, start, place(fixed, reads))
     await bench.arm(run)
     await bench.finish(run)
@@ -615,13 +622,9 @@ async def test_notch_cascade_order(dut):
     if sorted(seen) != [(0, 0, True), (1, 0, True), (1, 1, True), (2, 1, True)]:
         problems.append(f"events of the stimulus: {seen}")
 
-    latches = [int(planned.frame_cycles[s.frame]) + am.STATS_LATCH_CYCLES for s in planned.stats]
+    latches = latch_cycles(planned)
     fixed = stats_commands(latches)
-    reads = []
-    for event in planned.events:
-        at = int(planned.frame_cycles[event.frame]) + 40
-        reads += event_reads(event.band, event.section, at)
-        reads.append(Command(at, band_reg(event.band, "STATE"), write=False, tag=("state", event.band)))
+    reads = reads_after_events(planned)
     run = bench.prepare(adc_i, adc_q, gaps, start, place(fixed, reads))
     await bench.arm(run)
     await bench.finish(run)
