@@ -87,16 +87,16 @@ Scenarios
      - ``steer_during_apply`` (``cph_corr_cmd``)
    * - A positive slew whose fraction carries into the whole-chip count
      - ``corr::test_steer_at_epoch_edge``, ``corr::test_mixed_signals``, ``top::test_slews_every_signal``
-     - ``slew_ahead_carry`` (``cph_corr_engine``)
+     - ``slew_ahead_carry`` (``cph_corr_nco``)
    * - A negative slew whose fraction carries into the whole-chip count
      - ``corr::test_mixed_signals``, ``top::test_slews_every_signal``
-     - ``slew_behind_carry`` (``cph_corr_engine``)
+     - ``slew_behind_carry`` (``cph_corr_nco``)
    * - A positive slew steps on a visit without a natural carry
      - ``corr::test_slew_adds_to_outstanding``, ``corr::test_mixed_signals``
-     - ``slew_extra_step`` (``cph_corr_engine``)
+     - ``slew_extra_step`` (``cph_corr_nco``)
    * - A negative slew holds the code on a visit with a natural carry
      - ``corr::test_mixed_signals``, ``top::test_slews_every_signal``
-     - ``slew_held_step`` (``cph_corr_engine``)
+     - ``slew_held_step`` (``cph_corr_nco``)
    * - L5 XA reloads at its short-cycle point inside the code period
      - ``code::test_all_modes_long``, ``top::test_slews_every_signal``
      - ``xa_short_cycle`` (``cph_code``)

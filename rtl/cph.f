@@ -1,6 +1,7 @@
 +incdir+common
 pkg/cph_pkg.sv
 loop/cph_loop_pkg.sv
+corr/cph_corr_pkg.sv
 common/cph_ram_1r1w.sv
 common/cph_ram_sp.sv
 common/cph_rst_sync.sv
@@ -10,6 +11,9 @@ code/cph_code_step.sv
 corr/cph_corr.sv
 corr/cph_corr_cmd.sv
 corr/cph_corr_engine.sv
+corr/cph_corr_nco.sv
+corr/cph_corr_accum.sv
+corr/cph_corr_status.sv
 corr/cph_corr_mbox.sv
 fe/cph_fe.sv
 fe/cph_fe_hist.sv

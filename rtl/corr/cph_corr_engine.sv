@@ -2,6 +2,7 @@
 
 module cph_corr_engine
   import cph_pkg::*;
+  import cph_corr_pkg::*;
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -38,42 +39,7 @@ module cph_corr_engine
 );
 
   localparam slot_t LastSlot = slot_t'(NumSlots - 1);
-
-  typedef struct packed {
-    slot_t              slot;
-    logic               init;
-    logic               dump;
-    logic               apply;
-    logic               tic;
-    logic               rec_en;
-    rx_time_t           rx_time;
-    sample_t sample;
-    logic [31:0]        half_spacing;
-    logic [63:0]        phase;
-    logic [63:0]        phase_next;
-    logic               phase_carry;
-    logic [31:0]        frac;
-    logic [31:0]        frac_next;
-    logic               slew_carry;
-    logic               code_carry;
-    logic signed [31:0] slew;
-    logic               slewing;
-    logic               step;
-    logic               early_next;
-    logic               late_prev;
-    logic [31:0]        carr_fcw_next;
-    logic [31:0]        code_fcw_next;
-    logic [31:0]        slew_frac;
-    logic signed [31:0] slew_chips;
-    logic               from_loop;
-    logic               coh_valid;
-    coh_e               coh;
-    logic               sec_valid;
-    sec_t               sec_phase;
-    logic               epoch_start;
-    logic signed [7:0]  mix_i;
-    logic signed [7:0]  mix_q;
-  } visit_t;
+  localparam int unsigned LastStage = 6;
 
   // slot control and command path
   logic          [NumSlots-1:0]       enable;
@@ -142,15 +108,6 @@ module cph_corr_engine
 
   assign s0_valid = bus_i.valid || frame_run_q;
   assign s0_slot  = bus_i.valid ? '0 : frame_slot_q;
-
-  // NCO state, written by the pipeline only
-  typedef struct packed {
-    logic [63:0]        phase;
-    logic [31:0]        frac;
-    logic signed [31:0] slew;
-    logic [31:0]        carr_fcw;
-    logic [31:0]        code_fcw;
-  } slot_state_t;
 
   logic        state_re;
   slot_state_t state_rdata;
@@ -247,104 +204,33 @@ module cph_corr_engine
   // pipeline registers; only the active bits are reset
   // each stage register carries the whole visit, and synthesis trims the fields no later stage reads
   /* verilator lint_off UNUSEDSIGNAL */
-  visit_t             s1_q;
-  visit_t             s2_q;
-  visit_t             s3_q;
-  visit_t             s4_q;
-  visit_t             s5_q;
-  visit_t             s6_q;
+  visit_t               s1_q;
+  visit_t               s2_q;
+  visit_t               s3_q;
+  visit_t               s4_q;
+  visit_t               s5_q;
+  visit_t               s6_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  visit_t             s1_d;
-  visit_t             s2_d;
-  visit_t             s3_d;
-  logic        [ 6:1] active_q;
-  logic        [ 6:1] active_d;
-  logic               req_valid_q;
-  logic               req_valid_d;
+  visit_t               s1_d;
+  visit_t               s2_d;
+  visit_t               s3_d;
+  logic   [LastStage:1] active_q;
+  logic   [LastStage:1] active_d;
+  logic                 req_valid_q;
+  logic                 req_valid_d;
 
-  // S1: low phase add, slew fraction, wipe-off, early and late select
-  logic signed [ 7:0] cos_value;
-  logic signed [ 7:0] sin_value;
-  logic signed [ 7:0] sample_i;
-  logic signed [ 7:0] sample_q;
-  logic        [31:0] early_sum;
-
-  always_comb begin
-    s1_d = s1_q;
-
-    unique case (s1_q.phase[31:29])
-      3'd0: begin
-        cos_value = 8'sd2;
-        sin_value = 8'sd1;
-      end
-      3'd1: begin
-        cos_value = 8'sd1;
-        sin_value = 8'sd2;
-      end
-      3'd2: begin
-        cos_value = -8'sd1;
-        sin_value = 8'sd2;
-      end
-      3'd3: begin
-        cos_value = -8'sd2;
-        sin_value = 8'sd1;
-      end
-      3'd4: begin
-        cos_value = -8'sd2;
-        sin_value = -8'sd1;
-      end
-      3'd5: begin
-        cos_value = -8'sd1;
-        sin_value = -8'sd2;
-      end
-      3'd6: begin
-        cos_value = 8'sd1;
-        sin_value = -8'sd2;
-      end
-      default: begin
-        cos_value = 8'sd2;
-        sin_value = -8'sd1;
-      end
-    endcase
-    sample_i = {{4{s1_q.sample.i[3]}}, s1_q.sample.i};
-    sample_q = {{4{s1_q.sample.q[3]}}, s1_q.sample.q};
-    s1_d.mix_i = sample_i * cos_value + sample_q * sin_value;
-    s1_d.mix_q = sample_q * cos_value - sample_i * sin_value;
-
-    {s1_d.phase_carry, s1_d.phase_next[31:0]} = {1'b0, s1_q.phase[31:0]} +
-                                                 {1'b0, s1_q.carr_fcw_next};
-    {s1_d.slew_carry, s1_d.frac_next} = {1'b0, s1_q.frac} + {1'b0, s1_q.slew_frac};
-    s1_d.slew = s1_q.slew + s1_q.slew_chips;
-
-    {s1_d.early_next, early_sum} = {1'b0, s1_q.frac} + {1'b0, s1_q.half_spacing};
-    s1_d.late_prev = s1_q.frac < s1_q.half_spacing;
-  end
-
-  // S2: high phase add, code NCO add, slew carry
-  always_comb begin
-    s2_d = s2_q;
-    s2_d.phase_next[63:32] = s2_q.phase[63:32] + {32{s2_q.carr_fcw_next[31]}} +
-                             32'(s2_q.phase_carry);
-    {s2_d.code_carry, s2_d.frac_next} = {1'b0, s2_q.frac_next} + {1'b0, s2_q.code_fcw_next};
-    s2_d.slew = s2_q.slew + 32'(s2_q.slew_carry);
-  end
-
-  // S3: step decision against the outstanding slew
-  logic s3_ahead;
-  logic s3_behind;
-
-  always_comb begin
-    s3_d = s3_q;
-    s3_d.slewing = s3_q.slew != '0;
-    s3_ahead = s3_d.slewing && !s3_q.slew[31];
-    s3_behind = s3_q.slew[31];
-    s3_d.step = !s3_q.init && (s3_ahead || (s3_q.code_carry && !s3_behind));
-    if (s3_ahead && !s3_q.code_carry) begin
-      s3_d.slew = s3_q.slew - 1'b1;
-    end else if (s3_behind && s3_q.code_carry) begin
-      s3_d.slew = s3_q.slew + 1'b1;
-    end
-  end
+  // S1 to S3: carrier and code NCOs, wipe-off
+  cph_corr_nco u_nco (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .active_i(active_q[3:2]),
+      .s1_i    (s1_q),
+      .s2_i    (s2_q),
+      .s3_i    (s3_q),
+      .s1_o    (s1_d),
+      .s2_o    (s2_d),
+      .s3_o    (s3_d)
+  );
 
   // a command that restarts the slot discards its visits in flight
   assign active_d[1] = s0_active;
@@ -393,124 +279,36 @@ module cph_corr_engine
   assign code_cfg_o = code_cfg;
 
   // S6: accumulate, dump and write back
-  logic                    commit;
-  logic                    dump;
-  chip_val_t [NumSums-1:0] replica;
-  logic                    acc_re;
-  sums_t                   acc_old_q;
-  sums_t                   acc_base;
-  sums_t                   acc_new;
-  dump_hdr_t               dump_hdr;
+  logic             commit;
+  logic             dump;
+  logic             acc_re;
+  sums_t            acc_old_q;
+  dump_hdr_t        dump_hdr;
+  logic      [63:0] prior_phase;
+  logic      [31:0] prior_frac;
+  logic      [31:0] s6_epoch;
 
   assign commit = active_q[6] && !kill[s6_q.slot];
   assign acc_re = active_q[5];
   assign dump   = commit && s6_q.dump;
 
-  assign replica[SumDataEarly]   = code_rsp_i.early.data;
-  assign replica[SumDataPrompt]  = code_rsp_i.prompt.data;
-  assign replica[SumDataLate]    = code_rsp_i.late.data;
-  assign replica[SumPilotEarly]  = code_rsp_i.early.pilot;
-  assign replica[SumPilotPrompt] = code_rsp_i.prompt.pilot;
-  assign replica[SumPilotLate]   = code_rsp_i.late.pilot;
-
-  logic signed [7:0] term_i[NumSums];
-  logic signed [7:0] term_q[NumSums];
-
-  always_comb begin
-    acc_base = (s6_q.init || s6_q.dump) ? '0 : acc_old_q;
-    for (int k = 0; k < NumSums; k++) begin
-      term_i[k] = '0;
-      term_q[k] = '0;
-      if (replica[k].en) begin
-        term_i[k] = replica[k].sign ? -s6_q.mix_i : s6_q.mix_i;
-        term_q[k] = replica[k].sign ? -s6_q.mix_q : s6_q.mix_q;
-      end
-      acc_new[k].i = acc_base[k].i + {{24{term_i[k][7]}}, term_i[k]};
-      acc_new[k].q = acc_base[k].q + {{24{term_q[k][7]}}, term_q[k]};
-    end
-  end
-
-  // The state that the last visit of the slot left is read again in S5 for the dump, the
-  // snapshot and the epoch count, which keeps it out of the pipeline registers.
-  typedef struct packed {
-    logic [63:0] phase;
-    logic [31:0] frac;
-    logic [31:0] carr_fcw;
-    logic [31:0] code_fcw;
-    logic [31:0] epoch;
-    logic        slew_seen;
-    logic        first;
-  } prior_state_t;
-
-  prior_state_t        prior_rdata;
-  prior_state_t        prior_wdata;
-  prior_state_t        prior;
-  logic         [31:0] s6_epoch;
-
-  cph_ram_1r1w #(
-      .Width($bits(prior_state_t)),
-      .Depth(NumSlots)
-  ) u_prior_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (acc_re),
-      .raddr_i(s5_q.slot),
-      .rdata_o(prior_rdata),
-      .we_i   (commit),
-      .waddr_i(s6_q.slot),
-      .wdata_i(prior_wdata)
-  );
-
-  assign s6_epoch = prior.epoch + 32'(s6_q.epoch_start);
-
-  always_comb begin
-    prior = prior_rdata;
-    if (s6_q.init) begin
-      prior          = '0;
-      prior.carr_fcw = s6_q.carr_fcw_next;
-      prior.code_fcw = s6_q.code_fcw_next;
-      prior.first    = 1'b1;
-    end
-  end
-
-  always_comb begin
-    prior_wdata.phase     = s6_q.phase_next;
-    prior_wdata.frac      = s6_q.frac_next;
-    prior_wdata.carr_fcw  = s6_q.carr_fcw_next;
-    prior_wdata.code_fcw  = s6_q.code_fcw_next;
-    prior_wdata.epoch     = s6_epoch;
-    prior_wdata.slew_seen = (prior.slew_seen && !s6_q.dump) || s6_q.slewing;
-    prior_wdata.first     = prior.first && !s6_q.dump;
-  end
-
-  always_comb begin
-    dump_hdr               = '0;
-    dump_hdr.epoch         = s6_epoch;
-    dump_hdr.rx_time       = s6_q.rx_time;
-    dump_hdr.carr_fcw_used = prior.carr_fcw;
-    dump_hdr.code_fcw_used = prior.code_fcw;
-    dump_hdr.carr_fcw_next = s6_q.carr_fcw_next;
-    dump_hdr.code_fcw_next = s6_q.code_fcw_next;
-    dump_hdr.gen           = gen[s6_q.slot];
-    dump_hdr.flags.applied = s6_q.apply;
-    dump_hdr.flags.loop    = s6_q.apply && s6_q.from_loop;
-    dump_hdr.flags.slew    = prior.slew_seen;
-    dump_hdr.flags.first   = prior.first;
-  end
-
-  // the sums of the slot in S5 are read for S6
-  cph_ram_1r1w #(
-      .Width($bits(sums_t)),
-      .Depth(NumSlots)
-  ) u_acc_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (acc_re),
-      .raddr_i(s5_q.slot),
-      .rdata_o(acc_old_q),
-      .we_i   (commit),
-      .waddr_i(s6_q.slot),
-      .wdata_i(acc_new)
+  cph_corr_accum u_accum (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (acc_re),
+      .read_slot_i  (s5_q.slot),
+      .active_i     (active_q[6]),
+      .commit_i     (commit),
+      .visit_i      (s6_q),
+      .early_i      (code_rsp_i.early),
+      .prompt_i     (code_rsp_i.prompt),
+      .late_i       (code_rsp_i.late),
+      .gen_i        (gen[s6_q.slot]),
+      .sums_o       (acc_old_q),
+      .hdr_o        (dump_hdr),
+      .prior_phase_o(prior_phase),
+      .prior_frac_o (prior_frac),
+      .epoch_o      (s6_epoch)
   );
 
   always_comb begin
@@ -578,10 +376,10 @@ module cph_corr_engine
       snap_q.slot  <= s6_q.slot;
       if (commit && s6_q.tic) begin
         snap_q.snap.chip        <= code_rsp_i.chip;
-        snap_q.snap.code_frac   <= prior.frac;
+        snap_q.snap.code_frac   <= prior_frac;
         snap_q.snap.epoch       <= s6_epoch;
-        snap_q.snap.carr_cycles <= prior.phase[63:32];
-        snap_q.snap.carr_phase  <= prior.phase[31:0];
+        snap_q.snap.carr_cycles <= prior_phase[63:32];
+        snap_q.snap.carr_phase  <= prior_phase[31:0];
         snap_q.snap.carr_fcw    <= s6_q.carr_fcw_next;
         snap_q.snap.code_fcw    <= s6_q.code_fcw_next;
         snap_q.snap.slewing     <= s6_q.slewing;
@@ -593,9 +391,9 @@ module cph_corr_engine
   assign snap_o = snap_q;
 
   logic unused_rsp;
-  assign unused_rsp = ^{code_rsp_i.valid, code_rsp_i.slot, code_rsp_i.sec, early_sum};
+  assign unused_rsp = ^{code_rsp_i.valid, code_rsp_i.slot, code_rsp_i.sec};
 
-  // per-slot outputs and status
+  // per-slot outputs
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     assign open_o[s]      = enable[s];
     assign loop_mode_o[s] = loop_mode[s];
@@ -604,131 +402,22 @@ module cph_corr_engine
   end
 
   // status window
-  // The window reads copies of the slot state that are written with it, so status_o follows
-  // status_slot_i by one cycle. A read in the cycle of a write-back returns the state before it.
-  typedef struct packed {
-    logic               slewing;
-    logic signed [31:0] slew;
-    logic [31:0]        epoch;
-    logic [31:0]        carr_fcw;
-    logic [31:0]        code_fcw;
-  } status_copy_t;
-
-  logic                status_re;
-  status_copy_t        status_wdata;
-  status_copy_t        status_rdata;
-  logic                applied_we;
-  logic         [31:0] applied_rdata;
-  logic                start_we;
-  rx_time_t            start_rdata;
-
-  assign status_re  = status_slot_i <= LastSlot;
-  assign applied_we = commit && s6_q.apply;
-  assign start_we   = commit && s6_q.init;
-
-  always_comb begin
-    status_wdata.slewing  = s6_q.slew != '0;
-    status_wdata.slew     = s6_q.slew;
-    status_wdata.epoch    = s6_epoch;
-    status_wdata.carr_fcw = s6_q.carr_fcw_next;
-    status_wdata.code_fcw = s6_q.code_fcw_next;
-  end
-
-  cph_ram_1r1w #(
-      .Width($bits(status_copy_t)),
-      .Depth(NumSlots)
-  ) u_status_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (status_re),
-      .raddr_i(status_slot_i),
-      .rdata_o(status_rdata),
-      .we_i   (commit),
-      .waddr_i(s6_q.slot),
-      .wdata_i(status_wdata)
+  cph_corr_status u_status (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .commit_i   (commit),
+      .visit_i    (s6_q),
+      .epoch_i    (s6_epoch),
+      .enable_i   (enable),
+      .loop_mode_i(loop_mode),
+      .pending_i  (pending_o),
+      .restart_i  (restart),
+      .gen_i      (gen),
+      .replaced_i (replaced),
+      .lost_i     (lost),
+      .slot_i     (status_slot_i),
+      .status_o   (status_o)
   );
-
-  cph_ram_1r1w #(
-      .Width(32),
-      .Depth(NumSlots)
-  ) u_applied_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (status_re),
-      .raddr_i(status_slot_i),
-      .rdata_o(applied_rdata),
-      .we_i   (applied_we),
-      .waddr_i(s6_q.slot),
-      .wdata_i(s6_epoch)
-  );
-
-  cph_ram_1r1w #(
-      .Width($bits(rx_time_t)),
-      .Depth(NumSlots)
-  ) u_start_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (status_re),
-      .raddr_i(status_slot_i),
-      .rdata_o(start_rdata),
-      .we_i   (start_we),
-      .waddr_i(s6_q.slot),
-      .wdata_i(s6_q.rx_time)
-  );
-
-  // the copies read as zero until the slot's first write-back, which is its restart visit
-  logic         [NumSlots-1:0] written_q;
-  logic         [NumSlots-1:0] applied_written_q;
-  chan_status_t                status_q;
-  logic                        status_written_q;
-  logic                        status_applied_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q         <= '0;
-      applied_written_q <= '0;
-      status_q          <= '0;
-      status_written_q  <= 1'b0;
-      status_applied_q  <= 1'b0;
-    end else begin
-      if (commit) begin
-        written_q[s6_q.slot] <= 1'b1;
-      end
-      if (applied_we) begin
-        applied_written_q[s6_q.slot] <= 1'b1;
-      end
-
-      status_q         <= '0;
-      status_written_q <= 1'b0;
-      status_applied_q <= 1'b0;
-      if (status_re) begin
-        status_q.open      <= enable[status_slot_i];
-        status_q.loop_mode <= loop_mode[status_slot_i];
-        status_q.pending   <= pending[status_slot_i].valid;
-        status_q.restart   <= restart[status_slot_i];
-        status_q.gen       <= gen[status_slot_i];
-        status_q.replaced  <= replaced[status_slot_i];
-        status_q.lost      <= lost[status_slot_i];
-        status_written_q   <= written_q[status_slot_i];
-        status_applied_q   <= applied_written_q[status_slot_i];
-      end
-    end
-  end
-
-  always_comb begin
-    status_o = status_q;
-    if (status_written_q) begin
-      status_o.slewing   = status_rdata.slewing;
-      status_o.slew_left = status_rdata.slew;
-      status_o.epoch     = status_rdata.epoch;
-      status_o.carr_fcw  = status_rdata.carr_fcw;
-      status_o.code_fcw  = status_rdata.code_fcw;
-      status_o.start     = start_rdata;
-    end
-    if (status_applied_q) begin
-      status_o.applied_epoch = applied_rdata;
-    end
-  end
 
   // visits that still write back their slot
   logic [NumSlots-1:0] in_flight;
@@ -760,10 +449,6 @@ module cph_corr_engine
 
   // register file hazards
   `CPH_ASSERT(write_back_before_read, state_re |-> !in_flight[read_slot])
-  `CPH_ASSERT(acc_write_back_before_read, acc_re && active_q[6] |-> s6_q.slot != s5_q.slot)
-  `CPH_ASSERT(prior_matches_visit,
-              active_q[6] && !s6_q.init |-> prior.phase == s6_q.phase && prior.frac == s6_q.frac)
-  `CPH_ASSERT(first_write_back_restarts, commit && !written_q[s6_q.slot] |-> s6_q.init)
   // an OPEN in the cycle of the code settings read discards the visit, so the read needs no
   // forwarding
   `CPH_ASSERT(
@@ -778,11 +463,6 @@ module cph_corr_engine
   `CPH_ASSERT(commit_has_rsp, commit |-> code_rsp_i.valid)
   `CPH_ASSERT(apply_on_dump, s0_apply |-> s0_visit.dump && !s0_init)
   `CPH_ASSERT(init_no_epoch, s0_valid && s0_init |-> !s0_visit.dump)
-  `CPH_ASSERT(step_from_slew,
-              active_q[3] && s3_q.slew != '0 && !s3_q.slew[31] |-> s3_d.step || s3_q.init)
-  `CPH_ASSERT(
-      slew_toward_zero,
-      active_q[3] && !s3_q.init |-> (s3_q.slew[31] ? s3_d.slew[31] || s3_d.slew == '0 : !s3_d.slew[31]))
   `CPH_ASSERT(wrap_needs_step, commit && code_rsp_i.wrap |-> s6_q.step)
   `CPH_ASSERT(dump_on_epoch, dump |-> s6_q.epoch_start)
   `CPH_ASSERT_KNOWN(code_req_known, code_req_o.valid)
@@ -793,10 +473,6 @@ module cph_corr_engine
   `CPH_COVER(update_applied, dump && s6_q.apply)
   `CPH_COVER(steer_misses_epoch,
              s0_visit.dump && cmd_valid_i && cmd_slot_i == s0_slot && cmd_i.op == ChanSteer)
-  `CPH_COVER(slew_ahead_carry, active_q[2] && s2_q.apply && s2_q.slew_carry && !s2_q.slew_chips[31])
-  `CPH_COVER(slew_behind_carry, active_q[2] && s2_q.apply && s2_q.slew_carry && s2_q.slew_chips[31])
-  `CPH_COVER(slew_extra_step, active_q[3] && !s3_q.init && s3_ahead && !s3_q.code_carry)
-  `CPH_COVER(slew_held_step, active_q[3] && !s3_q.init && s3_behind && s3_q.code_carry)
   `CPH_COVER(tic_on_epoch, commit && s6_q.tic && s6_q.epoch_start)
   `CPH_COVER(restart_discards_visit,
              active_q[3] && kill[s3_q.slot] || active_q[6] && kill[s6_q.slot])

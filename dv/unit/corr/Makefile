@@ -20,11 +20,15 @@ COCOTB_RESULTS_FILE = $(BUILD_DIR)/results.xml
 
 VERILOG_SOURCES = \
   $(RTL_DIR)/pkg/cph_pkg.sv \
+  $(RTL_DIR)/corr/cph_corr_pkg.sv \
   $(RTL_DIR)/common/cph_ram_1r1w.sv \
   $(RTL_DIR)/code/cph_code_step.sv \
   $(RTL_DIR)/code/cph_code.sv \
   $(RTL_DIR)/corr/cph_corr_cmd.sv \
   $(RTL_DIR)/corr/cph_corr_mbox.sv \
+  $(RTL_DIR)/corr/cph_corr_nco.sv \
+  $(RTL_DIR)/corr/cph_corr_accum.sv \
+  $(RTL_DIR)/corr/cph_corr_status.sv \
   $(RTL_DIR)/corr/cph_corr_engine.sv \
   $(RTL_DIR)/corr/cph_corr.sv \
   $(CURDIR)/tb_corr.sv
@@ -44,8 +48,9 @@ HOLDOFF_BUILD = $(BUILD_DIR)/holdoff
 holdoff:
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(HOLDOFF_COVERAGE) \
 	  +incdir+$(RTL_DIR)/common --top-module tb_holdoff -Mdir $(HOLDOFF_BUILD) -o Vholdoff \
-	  $(RTL_DIR)/pkg/cph_pkg.sv $(RTL_DIR)/common/cph_ram_1r1w.sv $(RTL_DIR)/corr/cph_corr_cmd.sv \
-	  $(RTL_DIR)/corr/cph_corr_mbox.sv \
+	  $(RTL_DIR)/pkg/cph_pkg.sv $(RTL_DIR)/corr/cph_corr_pkg.sv $(RTL_DIR)/common/cph_ram_1r1w.sv \
+	  $(RTL_DIR)/corr/cph_corr_cmd.sv $(RTL_DIR)/corr/cph_corr_mbox.sv $(RTL_DIR)/corr/cph_corr_nco.sv \
+	  $(RTL_DIR)/corr/cph_corr_accum.sv $(RTL_DIR)/corr/cph_corr_status.sv \
 	  $(RTL_DIR)/corr/cph_corr_engine.sv $(FORMAL_DIR)/cph_corr_holdoff.sv $(FORMAL_DIR)/tb_holdoff.sv
 	$(HOLDOFF_BUILD)/Vholdoff +verilator+seed+3 $(HOLDOFF_COVERAGE_FILE)
 
