@@ -420,30 +420,19 @@ module cph_corr_engine
   );
 
   // visits that still write back their slot
-  logic [NumSlots-1:0] in_flight;
+  logic  [ LastStage:0] stage_active;
+  slot_t [ LastStage:0] stage_slot;
+  logic  [NumSlots-1:0] in_flight;
+
+  assign stage_active = {active_q, s0_active};
+  assign stage_slot   = {s6_q.slot, s5_q.slot, s4_q.slot, s3_q.slot, s2_q.slot, s1_q.slot, s0_slot};
 
   always_comb begin
     in_flight = '0;
-    if (s0_active) begin
-      in_flight[s0_slot] = 1'b1;
-    end
-    if (active_q[1]) begin
-      in_flight[s1_q.slot] = 1'b1;
-    end
-    if (active_q[2]) begin
-      in_flight[s2_q.slot] = 1'b1;
-    end
-    if (active_q[3]) begin
-      in_flight[s3_q.slot] = 1'b1;
-    end
-    if (active_q[4]) begin
-      in_flight[s4_q.slot] = 1'b1;
-    end
-    if (active_q[5]) begin
-      in_flight[s5_q.slot] = 1'b1;
-    end
-    if (active_q[6]) begin
-      in_flight[s6_q.slot] = 1'b1;
+    for (int k = 0; k <= LastStage; k++) begin
+      if (stage_active[k]) begin
+        in_flight[stage_slot[k]] = 1'b1;
+      end
     end
   end
 
