@@ -33,7 +33,7 @@ or when `awvalid_o`, `wvalid_o`, `bready_o`, `irq_o` or `pps_o` never rises.
 
 The model check gives the flops without reset random values before reset (`gate_state.py`), as the
 2-state RTL tests do. This is needed because some datapath muxes of the netlist combine a flop with
-its own inverse. In the accumulators of `cph_corr_engine`, for example, the cleared sum of a new
+its own inverse. In the accumulators of `cph_corr_accum`, for example, the cleared sum of a new
 interval is formed as `a & ~a` of the old sum, which is 0 in silicon but stays unknown in Icarus and
 spreads through the carries into the dump records. The macro contents stay unknown. The code rate is
 higher than the nominal rate of `top::test_ca_one_channel`, so that two code epochs fit into about
