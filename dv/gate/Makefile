@@ -76,7 +76,8 @@ TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = tb_top
 SIM_BUILD = $(BUILD_DIR)/$(GATE_CHECK)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/$(GATE_CHECK)/results.xml
-VERILOG_SOURCES = $(DV_DIR)/top/tb_top.sv $(GATE_DIR)/cph_top.sv $(GATE_DIR)/cph_fakeram_model.v $(wildcard $(GATE_DIR)/fakeram7_*.v) \
+VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(DV_DIR)/lib/cph_tb_engine.sv $(DV_DIR)/top/tb_top.sv \
+  $(GATE_DIR)/cph_top.sv $(GATE_DIR)/cph_fakeram_model.v $(wildcard $(GATE_DIR)/fakeram7_*.v) \
   $(GATE_DIR)/cph_fakeregfile_model.v $(wildcard $(GATE_DIR)/fakeregfile_*.v) $(GATE_NETLIST) $(STDCELLS)
 COMPILE_ARGS += $(addprefix -Ptb_top.,$(GATE_PARAMS))
 COCOTB_RANDOM_SEED ?= 1234

@@ -40,7 +40,7 @@ def randomize_unreset_flops(dut, seed):
     would carry an unknown there that the logic masks in silicon.
     """
     # one pass over the nets, because a lookup by name scans them all
-    handles = {handle._name: handle for handle in dut.dut.u_netlist}
+    handles = {handle._name: handle for handle in dut.engine.dut.u_netlist}
     nets = unreset_flops(os.environ["GATE_NETLIST"])
     values = np.random.default_rng(seed).integers(0, 2, len(nets))
     for net, value in zip(nets, values):

@@ -47,7 +47,7 @@ SIM = verilator
 COCOTB_TOPLEVEL = tb_top
 SIM_BUILD = $(BUILD_DIR)/$(TOP_BUILD)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/$(TOP_BUILD)/results_$(TOP_BUILD).xml
-VERILOG_SOURCES = $(abspath tb_top.sv)
+VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(DV_DIR)/lib/cph_tb_engine.sv $(abspath tb_top.sv)
 CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh) $(abspath tb_top.vlt)
 
 ifeq ($(TOP_BUILD),l1)

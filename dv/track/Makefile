@@ -18,7 +18,7 @@ COCOTB_TOPLEVEL = tb_top
 COCOTB_TEST_MODULES = test_track,test_coherent
 SIM_BUILD = $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE ?= $(BUILD_DIR)/results_track.xml
-VERILOG_SOURCES = $(DV_DIR)/top/tb_top.sv
+VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(DV_DIR)/lib/cph_tb_engine.sv $(DV_DIR)/top/tb_top.sv
 CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh) $(DV_DIR)/top/tb_top.vlt
 
 COMPILE_ARGS += -F $(RTL_DIR)/cph.f --assert -Wno-fatal -Wno-lint -Wno-style

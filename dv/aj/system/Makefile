@@ -19,7 +19,7 @@ COCOTB_TOPLEVEL = tb_system
 COCOTB_TEST_MODULES = test_system
 SIM_BUILD = $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE ?= $(BUILD_DIR)/results.xml
-VERILOG_SOURCES = $(abspath tb_system.sv)
+VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(DV_DIR)/lib/cph_tb_engine.sv $(abspath tb_system.sv)
 CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh) $(abspath tb_system.vlt)
 
 COMPILE_ARGS += -F $(RTL_DIR)/cph.f -F $(RTL_DIR)/cph_aj.f --assert -Wno-fatal -Wno-lint -Wno-style

@@ -107,94 +107,47 @@ module tb_system #(
     output logic [63:0] irq_fall_cycle
 );
 
-  logic [71:0] mem[MemWords];
-  string sample_file;
 
-  always @(posedge load) begin
-    if (!$value$plusargs("samples=%s", sample_file)) sample_file = "samples.hex";
-    $readmemh(sample_file, mem);
-  end
-
-  // cycle counter
-  always @(posedge clk) cycle <= cycle + 64'd1;
   initial cycle = '0;
+  always @(posedge clk) cycle <= cycle + 64'd1;
 
-  // adc player
   logic        adc_strobe;
   logic [23:0] adc_l1;
   logic [23:0] adc_l2;
   logic [23:0] adc_l5;
-  logic [ 7:0] countdown;
-  logic [ 7:0] extra_countdown;
-  logic        extra_pending;
-  logic        play_q;
-  logic        first_seen;
 
-  initial begin
-    play_busy = 1'b0;
-    play_index = '0;
-    adc_strobe = 1'b0;
-    countdown = '0;
-    extra_pending = 1'b0;
-    play_q = 1'b0;
-    first_seen = 1'b0;
-    first_strobe_cycle = '0;
-    adc_l1 = '0;
-    adc_l2 = '0;
-    adc_l5 = '0;
-    extra_countdown = '0;
-  end
-
-  always @(posedge clk) begin
-    play_q <= play;
-    adc_strobe <= 1'b0;
-    adc_l1 <= adc_l1 ^ 24'h5A5A5A;
-    adc_l2 <= adc_l2 + 24'h012345;
-    adc_l5 <= ~adc_l5;
-    if (play && !play_q) begin
-      play_busy <= play_count != 0;
-      play_index <= '0;
-      countdown <= '0;
-      extra_pending <= 1'b0;
-    end else if (play_busy) begin
-      if (countdown == 0) begin
-        adc_strobe <= 1'b1;
-        {adc_l5, adc_l2, adc_l1} <= mem[play_index];
-        play_index <= play_index + 1;
-        countdown <= play_spacing - 8'd1;
-        if (play_index + 1 == play_count) play_busy <= 1'b0;
-        if (extra_en && play_index == extra_after) begin
-          extra_pending   <= 1'b1;
-          extra_countdown <= extra_gap - 8'd1;
-        end
-      end else begin
-        countdown <= countdown - 8'd1;
-      end
-      // an extra strobe inside the spacing must be dropped by the block
-      if (extra_pending && countdown != 0) begin
-        if (extra_countdown == 0) begin
-          adc_strobe <= 1'b1;
-          {adc_l5, adc_l2, adc_l1} <= {3{24'h777777}};
-          extra_pending <= 1'b0;
-        end else begin
-          extra_countdown <= extra_countdown - 8'd1;
-        end
-      end
-    end
-  end
+  cph_tb_player #(
+      .LaneWidth(24),
+      .Words(MemWords),
+      .IdleXorL1(24'h5A5A5A),
+      .IdleStepL2(24'h012345),
+      .IdleXorL5('1)
+  ) player (
+      .clk_i(clk),
+      .cycle_i(cycle),
+      .load_i(load),
+      .play_i(play),
+      .play_cycle_i(64'd0),
+      .play_count_i(play_count),
+      .play_spacing_i(play_spacing),
+      .extra_after_i(extra_after),
+      .extra_gap_i(extra_gap),
+      .extra_en_i(extra_en),
+      .busy_o(play_busy),
+      .index_o(play_index),
+      .first_strobe_cycle_o(),
+      .strobe_o(adc_strobe),
+      .l1_o(adc_l1),
+      .l2_o(adc_l2),
+      .l5_o(adc_l5)
+  );
 
   // the engine's samples come from the front end with no glue
   logic       strobe;
   logic [7:0] sample_l1;
   logic [7:0] sample_l2;
   logic [7:0] sample_l5;
-
-  always @(posedge clk) begin
-    if (strobe && !first_seen) begin
-      first_seen <= 1'b1;
-      first_strobe_cycle <= cycle;
-    end
-  end
+  logic       first_seen;
 
   cph_aj_top front (
       .clk_i(clk),
@@ -220,126 +173,19 @@ module tb_system #(
       .irq_o(aj_irq)
   );
 
-  // timed apb write
-  typedef enum logic [1:0] {
-    TimedIdle,
-    TimedWait,
-    TimedSetup,
-    TimedAccess
-  } timed_state_e;
-
-  timed_state_e        timed_state;
-  logic                timed_arm_q;
-  logic         [15:0] apb_paddr;
-  logic                apb_psel;
-  logic                apb_penable;
-  logic                apb_pwrite;
-  logic         [31:0] apb_pwdata;
-
   initial begin
-    timed_state = TimedIdle;
-    timed_arm_q = 1'b0;
-    cmd_done_cycle = '0;
-    last_bvalid_cycle = '0;
-    timed_done_cycle = '0;
-    bresp_count = '0;
+    first_seen = 1'b0;
+    first_strobe_cycle = '0;
   end
 
   always @(posedge clk) begin
-    timed_arm_q <= timed_arm;
-    unique case (timed_state)
-      TimedIdle: if (timed_arm && !timed_arm_q) timed_state <= TimedWait;
-      TimedWait: if (cycle + 64'd1 == timed_cycle) timed_state <= TimedSetup;
-      TimedSetup: timed_state <= TimedAccess;
-      TimedAccess: if (s_apb_pready) timed_state <= TimedIdle;
-      default: timed_state <= TimedIdle;
-    endcase
-  end
-
-  assign timed_busy = timed_state != TimedIdle;
-
-  always_comb begin
-    if (timed_state == TimedSetup || timed_state == TimedAccess) begin
-      apb_paddr = timed_addr;
-      apb_psel = 1'b1;
-      apb_penable = timed_state == TimedAccess;
-      apb_pwrite = 1'b1;
-      apb_pwdata = timed_data;
-    end else begin
-      apb_paddr = s_apb_paddr;
-      apb_psel = s_apb_psel;
-      apb_penable = s_apb_penable;
-      apb_pwrite = s_apb_pwrite;
-      apb_pwdata = s_apb_pwdata;
+    if (strobe && !first_seen) begin
+      first_seen <= 1'b1;
+      first_strobe_cycle <= cycle;
     end
   end
 
-  // monitors
-  always @(posedge clk) begin
-    if (apb_psel && apb_penable && s_apb_pready && apb_pwrite && apb_paddr == 16'h0010)
-      cmd_done_cycle <= cycle;
-    if (m_axi_bvalid && m_axi_bready) begin
-      last_bvalid_cycle <= cycle;
-      bresp_count <= bresp_count + 32'd1;
-    end
-    if (timed_state == TimedAccess && s_apb_pready) timed_done_cycle <= cycle;
-  end
-
-  // time-mark pulse
-  logic       mark_arm_q;
-  logic       mark_pending;
-  logic       mark_pulse;
-  logic [7:0] mark_left;
-
-  initial begin
-    mark_arm_q = 1'b0;
-    mark_pending = 1'b0;
-    mark_pulse = 1'b0;
-    mark_left = '0;
-  end
-
-  always @(posedge clk) begin
-    mark_arm_q <= mark_arm;
-    if (mark_arm && !mark_arm_q) mark_pending <= 1'b1;
-    if (mark_pending && cycle + 64'd1 == mark_cycle) begin
-      mark_pending <= 1'b0;
-      mark_pulse <= 1'b1;
-      mark_left <= mark_width - 8'd1;
-    end else if (mark_pulse) begin
-      if (mark_left == 0) mark_pulse <= 1'b0;
-      else mark_left <= mark_left - 8'd1;
-    end
-  end
-
-  assign mark_busy = mark_pending || mark_pulse;
-
-  // output edges
-  logic pps_q;
-  logic irq_q;
-
-  initial begin
-    pps_q = 1'b0;
-    irq_q = 1'b0;
-    pps_rise_cycle = '0;
-    pps_fall_cycle = '0;
-    pps_rises = '0;
-    irq_rise_cycle = '0;
-    irq_fall_cycle = '0;
-  end
-
-  always @(posedge clk) begin
-    pps_q <= pps;
-    irq_q <= irq;
-    if (pps && !pps_q) begin
-      pps_rise_cycle <= cycle;
-      pps_rises <= pps_rises + 32'd1;
-    end
-    if (!pps && pps_q) pps_fall_cycle <= cycle - 64'd1;
-    if (irq && !irq_q) irq_rise_cycle <= cycle;
-    if (!irq && irq_q) irq_fall_cycle <= cycle - 64'd1;
-  end
-
-  cph_top #(
+  cph_tb_engine #(
       .EnableL2c(EnableL2c),
       .EnableL5(EnableL5),
       .EnableAcq(EnableAcq),
@@ -347,20 +193,20 @@ module tb_system #(
       .NumEngines(NumEngines),
       .AcqCorrelators(AcqCorrelators),
       .AxiAddrWidth(AxiAddrWidth)
-  ) dut (
+  ) engine (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .cycle_i(cycle),
       .sample_strobe_i(strobe),
       .sample_l1_i(sample_l1),
       .sample_l2_i(sample_l2),
       .sample_l5_i(sample_l5),
-      .time_mark_i(time_mark || mark_pulse),
-      .pps_o(pps),
-      .paddr_i(apb_paddr),
-      .psel_i(apb_psel),
-      .penable_i(apb_penable),
-      .pwrite_i(apb_pwrite),
-      .pwdata_i(apb_pwdata),
+      .time_mark_i(time_mark),
+      .paddr_i(s_apb_paddr),
+      .psel_i(s_apb_psel),
+      .penable_i(s_apb_penable),
+      .pwrite_i(s_apb_pwrite),
+      .pwdata_i(s_apb_pwdata),
       .pstrb_i(s_apb_pstrb),
       .pprot_i(s_apb_pprot),
       .prdata_o(s_apb_prdata),
@@ -394,14 +240,27 @@ module tb_system #(
       .arcache_o(m_axi_arcache),
       .arprot_o(m_axi_arprot),
       .arvalid_o(m_axi_arvalid),
-      .arready_i(1'b0),
-      .rid_i(4'd0),
-      .rdata_i(64'd0),
-      .rresp_i(2'd0),
-      .rlast_i(1'b0),
-      .rvalid_i(1'b0),
       .rready_o(m_axi_rready),
-      .irq_o(irq)
+      .pps_o(pps),
+      .irq_o(irq),
+      .timed_arm_i(timed_arm),
+      .timed_cycle_i(timed_cycle),
+      .timed_addr_i(timed_addr),
+      .timed_data_i(timed_data),
+      .timed_busy_o(timed_busy),
+      .cmd_done_cycle_o(cmd_done_cycle),
+      .last_bvalid_cycle_o(last_bvalid_cycle),
+      .timed_done_cycle_o(timed_done_cycle),
+      .bresp_count_o(bresp_count),
+      .mark_arm_i(mark_arm),
+      .mark_cycle_i(mark_cycle),
+      .mark_width_i(mark_width),
+      .mark_busy_o(mark_busy),
+      .pps_rise_cycle_o(pps_rise_cycle),
+      .pps_fall_cycle_o(pps_fall_cycle),
+      .pps_rises_o(pps_rises),
+      .irq_rise_cycle_o(irq_rise_cycle),
+      .irq_fall_cycle_o(irq_fall_cycle)
   );
 
 endmodule

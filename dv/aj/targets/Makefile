@@ -51,7 +51,7 @@ COCOTB_TOPLEVEL = tb_aj
 COCOTB_TEST_MODULES = test_match
 SIM_BUILD = $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/results.xml
-VERILOG_SOURCES = $(AJ_DIR)/top/tb_aj.sv
+VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(AJ_DIR)/top/tb_aj.sv
 CUSTOM_COMPILE_DEPS = $(RTL_DIR)/cph_aj.f $(wildcard $(RTL_DIR)/aj/*.sv $(RTL_DIR)/common/*.sv*) \
 	$(AJ_DIR)/top/tb_aj.vlt
 

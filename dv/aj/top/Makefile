@@ -45,7 +45,7 @@ COCOTB_TOPLEVEL = tb_aj
 COCOTB_TEST_MODULES ?= test_aj_regs,test_aj_stream,test_aj_random,test_aj_reset
 SIM_BUILD = $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/results.xml
-VERILOG_SOURCES = $(abspath tb_aj.sv)
+VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(abspath tb_aj.sv)
 CUSTOM_COMPILE_DEPS = $(RTL_DIR)/cph_aj.f $(wildcard $(RTL_DIR)/aj/*.sv $(RTL_DIR)/common/*.sv*) \
 	$(abspath tb_aj.vlt)
 

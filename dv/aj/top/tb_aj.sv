@@ -50,21 +50,14 @@ module tb_aj #(
 );
 
   // memories
-  logic [87:0] adc_mem[AdcWords];
   logic [127:0] cmd_mem[CmdWords];
   logic [191:0] cmd_log[CmdWords];
   logic [87:0] out_log[OutWords];
   logic [127:0] irq_log[CmdWords];
-  string adc_file;
   string cmd_file;
   string out_file;
   string log_file;
   string irq_file;
-
-  always @(posedge load) begin
-    if (!$value$plusargs("adc_file=%s", adc_file)) adc_file = "adc.hex";
-    $readmemh(adc_file, adc_mem);
-  end
 
   always @(posedge cmd_load) begin
     if (!$value$plusargs("cmd_file=%s", cmd_file)) cmd_file = "cmd.hex";
@@ -88,47 +81,35 @@ module tb_aj #(
   logic [23:0] adc_l1;
   logic [23:0] adc_l2;
   logic [23:0] adc_l5;
-  logic [15:0] countdown;
-  logic        play_q;
-  logic        waiting;
 
-  initial begin
-    play_busy = 1'b0;
-    play_index = '0;
-    play_q = 1'b0;
-    waiting = 1'b0;
-    countdown = '0;
-    adc_strobe = 1'b0;
-    adc_l1 = '0;
-    adc_l2 = '0;
-    adc_l5 = '0;
-  end
-
-  always @(posedge clk) begin
-    play_q <= play;
-    adc_strobe <= 1'b0;
-    // values between strobes must be ignored
-    adc_l1 <= adc_l1 ^ 24'h5A5A5A;
-    adc_l2 <= adc_l2 + 24'h012345;
-    adc_l5 <= ~adc_l5;
-    if (play && !play_q) begin
-      play_busy <= play_count != 0;
-      play_index <= '0;
-      waiting <= 1'b1;
-    end else if (play_busy) begin
-      // each word holds its sample and the cycles to the next strobe
-      if (waiting ? cycle + 64'd1 >= play_cycle : countdown <= 16'd1) begin
-        waiting <= 1'b0;
-        adc_strobe <= 1'b1;
-        {adc_l5, adc_l2, adc_l1} <= adc_mem[play_index][71:0];
-        countdown <= adc_mem[play_index][87:72];
-        play_index <= play_index + 1;
-        if (play_index + 1 == play_count) play_busy <= 1'b0;
-      end else if (!waiting) begin
-        countdown <= countdown - 16'd1;
-      end
-    end
-  end
+  cph_tb_player #(
+      .LaneWidth(24),
+      .Words(AdcWords),
+      .WordGaps(1'b1),
+      .FileOption("adc_file=%s"),
+      .DefaultFile("adc.hex"),
+      .IdleXorL1(24'h5A5A5A),
+      .IdleStepL2(24'h012345),
+      .IdleXorL5('1)
+  ) player (
+      .clk_i(clk),
+      .cycle_i(cycle),
+      .load_i(load),
+      .play_i(play),
+      .play_cycle_i(play_cycle),
+      .play_count_i(play_count),
+      .play_spacing_i(8'd0),
+      .extra_after_i(32'd0),
+      .extra_gap_i(8'd0),
+      .extra_en_i(1'b0),
+      .busy_o(play_busy),
+      .index_o(play_index),
+      .first_strobe_cycle_o(),
+      .strobe_o(adc_strobe),
+      .l1_o(adc_l1),
+      .l2_o(adc_l2),
+      .l5_o(adc_l5)
+  );
 
   // apb sequencer
   typedef enum logic [1:0] {
