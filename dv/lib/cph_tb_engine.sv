@@ -104,7 +104,8 @@ module cph_tb_engine #(
 
   initial begin
     timed_state = TimedIdle;
-    timed_arm_q = 1'b0;
+    // the arm inputs may be random at time zero, so an arm needs them low first
+    timed_arm_q = 1'b1;
     cmd_done_cycle_o = '0;
     last_bvalid_cycle_o = '0;
     timed_done_cycle_o = '0;
@@ -158,7 +159,7 @@ module cph_tb_engine #(
   logic [7:0] mark_left;
 
   initial begin
-    mark_arm_q = 1'b0;
+    mark_arm_q = 1'b1;
     mark_pending = 1'b0;
     mark_pulse = 1'b0;
     mark_left = '0;

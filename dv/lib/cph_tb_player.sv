@@ -57,7 +57,9 @@ module cph_tb_player #(
     l1_o = '0;
     l2_o = '0;
     l5_o = '0;
-    play_q = 1'b0;
+    // the clocked blocks can run at time zero on random inputs, before Python drives them, so the
+    // edge detector starts high and a start needs play_i low first
+    play_q = 1'b1;
     waiting = 1'b0;
     countdown = '0;
     extra_pending = 1'b0;

@@ -135,7 +135,8 @@ module tb_aj #(
 
   initial begin
     seq_state = SeqIdle;
-    cmd_run_q = 1'b0;
+    // cmd_run may be random at time zero, so a run needs it low first
+    cmd_run_q = 1'b1;
     cmd_index = '0;
     setup_cycle = '0;
   end
