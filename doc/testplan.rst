@@ -7,6 +7,15 @@ seeds and check the design against a model or an independent implementation writ
 :doc:`interface`. The concurrent assertions inside the RTL (``CPH_ASSERT``) check the handshakes,
 FIFOs and invariants of each module in every test.
 
+The top-level benches are built from two shared pieces in ``dv/lib``. ``cph_tb_player`` plays
+samples from a memory file, either at a fixed spacing with an optional extra strobe or with a gap
+stored in each word. ``cph_tb_engine`` holds ``cph_top`` with the timed APB write, the time-mark
+pulse and the monitors of its outputs. ``tb_top`` (also built against the gate-level netlist in
+Icarus), ``tb_aj`` and ``tb_system`` instantiate them. A bench must end a hang with an error. Every
+wait of a bench helper for a handshake, an access or the end of a playback has its own cycle limit,
+and every test fails once it runs past the watchdog of its bench, 20,000,000 cycles in the engine's
+bench and 2,000,000 cycles in that of the anti-jam block.
+
 A test check shows that the outcome was right when a case occurred. A cover point shows that the
 case did occur. Cover points are ``CPH_COVER`` properties placed with the other assertions of the
 module that owns the signals, and they take the naming style of that module's assertions. They are

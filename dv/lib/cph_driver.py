@@ -24,6 +24,9 @@ REG = {
     "AGC_WINDOW": 0x200, "AGC_STATUS": 0x204, "AGC_HIST": 0x300,
 }
 
+# a bench handshake or access that takes longer than this has hung
+HANDSHAKE_CYCLES = 2000
+
 CHAN_BASE = 0x1000
 CHAN_STRIDE = 0x40
 CHAN_REG = {"STATE": 0x00, "EPOCH": 0x04, "APPLIED_EPOCH": 0x08, "REPLACED": 0x0C, "START_LO": 0x10,
@@ -139,9 +142,16 @@ class CphDriver:
         if int(dut.cycle.value) >= setup_cycle:
             raise RuntimeError(f"timed command for cycle {setup_cycle} armed too late")
         await self.wait_cycle(setup_cycle)
-        while int(dut.timed_busy.value):
-            await RisingEdge(dut.clk)
+        await self.wait_idle(dut.timed_busy, "timed command")
         return int(dut.cmd_done_cycle.value)
+
+    async def wait_idle(self, busy, what, limit=HANDSHAKE_CYCLES):
+        """Return at the first edge with the busy flag low; fail after limit cycles."""
+        for _ in range(limit):
+            if not int(busy.value):
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"{what} still busy after {limit} cycles, in cycle {int(self.dut.cycle.value)}")
 
     async def wait_cycle(self, cycle):
         """Return shortly after the edge that starts the given cycle."""

@@ -12,12 +12,14 @@ from cocotbext.axi.axi_ram import AxiRamWrite
 
 import cph_records
 from cph_chan import ChannelModel, first_sample_seeing
-from cph_driver import CphDriver
+from cph_driver import HANDSHAKE_CYCLES, CphDriver
 from cph_synth import write_memh
 
 PERIOD_NS = 2
 RING_BASE = 0x40000
 RAM_BYTES = 1 << 20
+# above a full sample memory played at spacing 9 (9.4 M cycles) and its setup
+WATCHDOG_CYCLES = 20_000_000
 
 
 class FaultyRam(AxiRamWrite):
@@ -39,8 +41,9 @@ class FaultyRam(AxiRamWrite):
 
 
 class Bench:
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut, seed=1, watchdog_cycles=WATCHDOG_CYCLES):
         self.dut = dut
+        self.watchdog_cycles = watchdog_cycles
         self.log = logging.getLogger("cocotb.bench")
         self.rng = np.random.default_rng(seed)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk, seednum=seed, timeout_max=2000)
@@ -60,6 +63,7 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+        cocotb.start_soon(self.watchdog())
         for name in ("play", "load", "extra_en", "timed_arm", "time_mark", "mark_arm"):
             getattr(dut, name).value = 0
         dut.mark_cycle.value = 0
@@ -75,6 +79,11 @@ class Bench:
         dut.s_apb_pprot.value = 0
         await self.stop_play()
         await self.reset(reset_cycles)
+
+    async def watchdog(self):
+        """Fail a test that is still running after watchdog_cycles, so that a hang ends with an error."""
+        await Timer(self.watchdog_cycles * PERIOD_NS, unit="ns")
+        raise AssertionError(f"watchdog: test still running after {self.watchdog_cycles} cycles")
 
     async def stop_play(self):
         """Stop a playback left running, for instance by a failed test."""
@@ -148,7 +157,12 @@ class Bench:
 
     async def wait_play_done(self, tail_cycles=3000):
         dut = self.dut
+        left = int(dut.play_count.value) - int(dut.play_index.value)
+        deadline = self.now() + max(left, 0) * self.spacing + HANDSHAKE_CYCLES
         while int(dut.play_busy.value):
+            if self.now() > deadline:
+                raise AssertionError(f"sample player still busy at sample {int(dut.play_index.value)} "
+                                     f"in cycle {self.now()}")
             left = int(dut.play_count.value) - int(dut.play_index.value)
             await Timer(max(left * self.spacing, 16) * PERIOD_NS, unit="ns")
         await Timer(tail_cycles * PERIOD_NS, unit="ns")
@@ -171,8 +185,7 @@ class Bench:
         if self.now() >= cycle:
             raise RuntimeError(f"time mark for cycle {cycle} armed too late")
         await self.drv.wait_cycle(cycle + width + 1)
-        while int(dut.mark_busy.value):
-            await RisingEdge(dut.clk)
+        await self.drv.wait_idle(dut.mark_busy, "time-mark pulse")
 
     async def apb_writes(self, writes, gap=0):
         """APB writes driven on the pins with gap idle cycles between them; returns their completion cycles."""
@@ -188,10 +201,12 @@ class Bench:
             dut.s_apb_penable.value = 0
             await RisingEdge(dut.clk)
             dut.s_apb_penable.value = 1
-            while True:
+            for _ in range(HANDSHAKE_CYCLES):
                 await FallingEdge(dut.clk)
                 if int(dut.s_apb_pready.value):
                     break
+            else:
+                raise AssertionError(f"no pready for the write to {addr:#x} within {HANDSHAKE_CYCLES} cycles")
             done.append(self.now())
             await RisingEdge(dut.clk)
             dut.s_apb_psel.value = 0
@@ -214,8 +229,7 @@ class Bench:
         if self.now() >= setup_cycle:
             raise RuntimeError(f"timed write for cycle {setup_cycle} armed too late")
         await self.drv.wait_cycle(setup_cycle)
-        while int(dut.timed_busy.value):
-            await RisingEdge(dut.clk)
+        await self.drv.wait_idle(dut.timed_busy, "timed write")
         await RisingEdge(dut.clk)
         return int(dut.timed_done_cycle.value)
 

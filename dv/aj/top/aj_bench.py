@@ -16,6 +16,10 @@ PERIOD_NS = 2
 MIN_SPACING = 9
 LIVE_CYCLES = 36
 MASK32 = (1 << 32) - 1
+# cycles past the last planned strobe or access that the player and the sequencer may take
+FINISH_CYCLES = 10_000
+# well above the longest test, about 135,000 cycles
+WATCHDOG_CYCLES = 2_000_000
 
 REG = {name: reg[0] for name, reg in am.GLOBAL_REGS.items()}
 
@@ -180,8 +184,10 @@ def read_memh(path, width_bits):
 
 
 class Bench:
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut, seed=1, watchdog_cycles=WATCHDOG_CYCLES):
         self.dut = dut
+        self.watchdog_cycles = watchdog_cycles
+        self.watchdog_task = None
         self.log = logging.getLogger("cocotb.aj")
         self.rng = np.random.default_rng(seed)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk, timeout_max=200)
@@ -203,6 +209,9 @@ class Bench:
         if not self.clock_started:
             cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
             self.clock_started = True
+        if self.watchdog_task is not None:
+            self.watchdog_task.cancel()
+        self.watchdog_task = cocotb.start_soon(self.watchdog())
         for name in ("load", "play", "cmd_load", "cmd_run", "dump", "log_clear"):
             getattr(dut, name).value = 0
         dut.play_cycle.value = 0
@@ -218,6 +227,11 @@ class Bench:
         await self.reset(reset_cycles)
         await self.clear_logs()
         await self.cycles(4)
+
+    async def watchdog(self):
+        """Fail a test that is still running after watchdog_cycles, so that a hang ends with an error."""
+        await Timer(self.watchdog_cycles * PERIOD_NS, unit="ns")
+        raise AssertionError(f"watchdog: test still running after {self.watchdog_cycles} cycles")
 
     async def clear_logs(self):
         dut = self.dut
@@ -380,7 +394,12 @@ class Bench:
         count = len(run.strobe_cycles)
         end = max([int(run.strobe_cycles[-1]) if count else 0] + [c.cycle for c in run.commands])
         await self.wait_cycle(end + 1)
+        deadline = end + 2 * len(run.commands) + FINISH_CYCLES
         while int(dut.play_busy.value) or int(dut.cmd_busy.value):
+            if self.now() > deadline:
+                raise AssertionError(f"player or sequencer still busy in cycle {self.now()} (strobe "
+                                     f"{int(dut.play_index.value)} of {count}, access {int(dut.cmd_index.value)} "
+                                     f"of {len(run.commands)})")
             await Timer(16 * PERIOD_NS, unit="ns")
         await self.cycles(tail)
         await self.collect(run)
