@@ -11,10 +11,13 @@ The top-level benches are built from two shared pieces in ``dv/lib``. ``cph_tb_p
 samples from a memory file, either at a fixed spacing with an optional extra strobe or with a gap
 stored in each word. ``cph_tb_engine`` holds ``cph_top`` with the timed APB write, the time-mark
 pulse and the monitors of its outputs. ``tb_top`` (also built against the gate-level netlist in
-Icarus), ``tb_aj`` and ``tb_system`` instantiate them. A bench must end a hang with an error. Every
-wait of a bench helper for a handshake, an access or the end of a playback has its own cycle limit,
-and every test fails once it runs past the watchdog of its bench, 20,000,000 cycles in the engine's
-bench and 2,000,000 cycles in that of the anti-jam block.
+Icarus), ``tb_aj`` and ``tb_system`` instantiate them, and the Python bench of the engine
+(``dv/lib/cph_bench.py``) drives ``tb_top`` and ``tb_system`` alike.
+
+A bench must end a hang with an error. Every wait of a bench helper for a handshake, an access or
+the end of a playback has its own cycle limit, and every test fails once it runs past the watchdog
+of its bench, 20,000,000 cycles in the engine's bench and 2,000,000 cycles in that of the anti-jam
+block.
 
 A test check shows that the outcome was right when a case occurred. A cover point shows that the
 case did occur. Cover points are ``CPH_COVER`` properties placed with the other assertions of the

@@ -30,7 +30,7 @@ COCOTB_PLUSARGS += +samples=$(BUILD_DIR)/samples.hex
 COCOTB_RANDOM_SEED ?= 1357
 
 export CPH_SAMPLE_FILE = $(BUILD_DIR)/samples.hex
-export PYTHONPATH := $(AJ_DIR)/top:$(AJ_DIR)/model:$(DV_DIR)/track:$(DV_DIR)/top:$(DV_DIR)/lib:$(DV_DIR)/model:$(PYTHONPATH)
+export PYTHONPATH := $(AJ_DIR)/top:$(AJ_DIR)/model:$(DV_DIR)/track:$(DV_DIR)/lib:$(DV_DIR)/model:$(PYTHONPATH)
 export TMPDIR = /tmp
 
 .DEFAULT_GOAL := check
