@@ -132,9 +132,9 @@ further record.
 Registers
 ---------
 
-The host holds the search settings in staging registers and hands them to the engine as
-``acq_cfg_t`` with the ACQ command. The engine copies them when the command is accepted, so later
-register writes do not disturb a running search.
+The search settings are staged in the engine's own registers (``cph_acq_regs``), which the host
+writes and reads over the unit register bus. The engine copies them in the cycle of the ACQ start
+pulse, so later register writes do not disturb a running search.
 
 .. list-table::
    :header-rows: 1

@@ -836,8 +836,9 @@ that the channel held in the cycle of the access's setup phase.
 
 Channels beyond the build's channel count read as zero.
 
-The loops answer a status read one cycle after the channel is selected (``LoopStatusLatency`` in
-``cph_pkg``), so ``LOOP_STATUS`` returns the loop status as it stood in the setup cycle of the read.
+The engines and the loops answer a status read one cycle after the channel and word are selected
+(``ChanStatusLatency`` and ``LoopStatusLatency`` in ``cph_pkg``), so every word of the window
+returns the state as it stood in the setup cycle of the read, with no wait state.
 
 Commands
 --------

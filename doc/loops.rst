@@ -39,9 +39,15 @@ Ports
    * - ``gen_i[NumChannels]``
      - in
      - current generation of every channel
-   * - ``cfg_valid_i``, ``cfg_chan_i``, ``cfg_i``
+   * - ``cfg_valid_i``, ``cfg_chan_i``, ``cfg_enable_i``
      - in
-     - LOOPS command with its ``loop_cfg_t``, ``ctrl[0]`` is the enable
+     - LOOPS command, its channel and its enable, which becomes ``ctrl[0]`` of the ``loop_cfg_t``
+       taken from the ``LOOP_*`` registers in that cycle
+   * - ``reg_i``, ``reg_rdata_o``
+     - in, out
+     - unit register bus (``reg_req_t``), which writes and reads back ``LOOP_CTRL`` and
+       ``LOOP_COEF0`` to ``LOOP_COEF7``. A read returns its word one cycle later
+       (``RegReadLatency``)
    * - ``post_o``
      - out
      - ``loop_post_t``, valid for one cycle per processed dump

@@ -20,6 +20,14 @@ or ``track`` for ``dv/track``. ``corr::holdoff``, ``code::continuity`` and ``hos
 random-stimulus runs of the properties of ``formal/corr``, ``formal/code`` and ``formal/ring``, built
 by the correlator, code and host folders.
 
+Channel, loop, TIC and acquisition settings are staged in register blocks inside their units
+(``cph_corr_regs``, ``cph_loop_regs``, ``cph_meas_regs`` and ``cph_acq_regs``), which the host
+writes over a narrow register bus. The correlator, loop, measurement and acquisition benches need a
+new command or configuration in any cycle, which that bus cannot deliver, so they force the output
+of the unit's register block from the testbench and read the status structures by hierarchical
+reference. The host bench instantiates the four register blocks and checks the configuration they
+present with each command and every readback, and the top-level tests cover the whole path.
+
 Proofs
 ------
 

@@ -11,12 +11,14 @@ corr/cph_corr.sv
 corr/cph_corr_cmd.sv
 corr/cph_corr_engine.sv
 corr/cph_corr_mbox.sv
+corr/cph_corr_regs.sv
 fe/cph_fe.sv
 fe/cph_fe_hist.sv
 meas/cph_meas.sv
 meas/cph_meas_mark.sv
 meas/cph_meas_sched.sv
 meas/cph_meas_set.sv
+meas/cph_meas_regs.sv
 loop/cph_loop.sv
 loop/cph_loop_cordic.sv
 loop/cph_loop_core.sv
@@ -27,6 +29,7 @@ loop/cph_loop_intake.sv
 loop/cph_loop_sync.sv
 loop/cph_loop_cn0.sv
 loop/cph_loop_mul.sv
+loop/cph_loop_regs.sv
 acq/cph_acq.sv
 acq/cph_acq_bank.sv
 acq/cph_acq_capture.sv
@@ -36,6 +39,7 @@ acq/cph_acq_noncoh.sv
 acq/cph_acq_replica.sv
 acq/cph_acq_snapshot.sv
 acq/cph_acq_tracker.sv
+acq/cph_acq_regs.sv
 host/cph_host.sv
 host/cph_host_arb.sv
 host/cph_host_irq.sv

@@ -8,8 +8,10 @@ module cph_acq #(
     input  cph_pkg::sample_bus_t        bus_i,
     input  logic                        start_i,
     input  logic                        abort_i,
-    input  cph_pkg::acq_cfg_t           cfg_i,
-    output cph_pkg::acq_status_t        status_o,
+    input  cph_pkg::reg_req_t           reg_i,
+    output logic                 [31:0] reg_rdata_o,
+    output logic                        busy_o,
+    output logic                        snapshot_valid_o,
     output logic                        done_o,
     output logic                        rec_valid_o,
     output cph_pkg::rec_meta_t          rec_meta_o,
@@ -43,7 +45,6 @@ module cph_acq #(
     AcqFinish,
     AcqAbort
   } acq_state_e;
-
   typedef struct packed {
     logic first;
     logic last;
@@ -51,7 +52,6 @@ module cph_acq #(
     logic interval_first;
     logic interval_last;
   } tag_t;
-
   typedef struct packed {
     logic [PassWidth-1:0] pass;
     logic [DoppWidth-1:0] dopp;
@@ -64,7 +64,6 @@ module cph_acq #(
     table_cos = '{3'sd2, 3'sd1, -3'sd1, -3'sd2, -3'sd2, -3'sd1, 3'sd1, 3'sd2};
     return table_cos[sector];
   endfunction
-
   function automatic logic signed [2:0] sin_of(logic [2:0] sector);
     logic signed [2:0] table_sin[8];
     table_sin = '{3'sd1, 3'sd2, 3'sd2, 3'sd1, -3'sd1, -3'sd2, -3'sd2, -3'sd1};
@@ -181,19 +180,20 @@ module cph_acq #(
   logic rec_take;
   logic record_busy;
 
+  acq_cfg_t cfg;
   logic [1:0] coh_eff;
   logic [2:0] intervals;
   logic [2:0] intervals_max;
 
   // clamp settings the host should have rejected
-  assign coh_eff = (cfg_i.coh == 2'd3) ? 2'd2 : cfg_i.coh;
+  assign coh_eff = (cfg.coh == 2'd3) ? 2'd2 : cfg.coh;
   assign intervals_max = 3'd4 >> coh_eff;
-  assign intervals = (cfg_i.ncoh == '0) ? 3'd1 :
-                     (cfg_i.ncoh > intervals_max) ? intervals_max : cfg_i.ncoh;
+  assign intervals = (cfg.ncoh == '0) ? 3'd1 :
+                     (cfg.ncoh > intervals_max) ? intervals_max : cfg.ncoh;
 
-  assign start = state_q == AcqIdle && start_i && (cfg_i.capture || snapshot_valid_q);
+  assign start = state_q == AcqIdle && start_i && (cfg.capture || snapshot_valid_q);
   assign flush = state_q != AcqIdle && state_q != AcqAbort && abort_i;
-  assign cap_start = start && cfg_i.capture;
+  assign cap_start = start && cfg.capture;
   assign rec_take = rec_valid_q && rec_ready_i;
   assign record_busy = rec_valid_q || trk_busy;
 
@@ -235,16 +235,16 @@ module cph_acq #(
       unique case (state_q)
         AcqIdle: begin
           if (start) begin
-            band_q <= cfg_i.band;
-            shift_q <= cfg_i.shift;
-            g2_init_q <= cfg_i.g2_init;
-            dopp_step_q <= cfg_i.dopp_step;
+            band_q <= cfg.band;
+            shift_q <= cfg.shift;
+            g2_init_q <= cfg.g2_init;
+            dopp_step_q <= cfg.dopp_step;
             coh_last_q <= SampleWidth'((SamplesPerMs << coh_eff) - 1);
             interval_last_q <= 2'(intervals - 3'd1);
-            dopp_last_q <= (cfg_i.dopp_count == '0) ? '0 : cfg_i.dopp_count - 1'b1;
+            dopp_last_q <= (cfg.dopp_count == '0) ? '0 : cfg.dopp_count - 1'b1;
             search_cycles_q <= '0;
             counting_q <= 1'b0;
-            if (cfg_i.capture) begin
+            if (cfg.capture) begin
               state_q <= AcqCapture;
               snapshot_valid_q <= 1'b0;
             end else begin
@@ -315,7 +315,7 @@ module cph_acq #(
       interval_q <= '0;
       pass_q <= '0;
       dopp_q <= '0;
-      fcw_q <= cfg_i.dopp_start;
+      fcw_q <= cfg.dopp_start;
       phase_q <= '0;
     end else if (issue) begin
       if (pass_last) begin
@@ -442,7 +442,7 @@ module cph_acq #(
       .rst_ni     (rst_ni),
       .init_i     (start),
       .flush_i    (flush),
-      .g2_init_i  (start ? cfg_i.g2_init : g2_init_q),
+      .g2_init_i  (start ? cfg.g2_init : g2_init_q),
       .fill_o     (fill),
       .fill_chip_o(fill_chip),
       .ready_o    (replica_ready),
@@ -646,13 +646,28 @@ module cph_acq #(
   assign rec_meta_o = '{first: 1'b1, last: 1'b1, count: 8'd1};
   assign rec_beat_o = beat_q[RecReadLatency-1];
   assign done_o = done_q;
-  assign status_o = '{
+  assign busy_o = state_q != AcqIdle;
+  assign snapshot_valid_o = snapshot_valid_q;
+
+  // registers
+  acq_status_t status;
+
+  assign status = '{
           busy: state_q != AcqIdle,
           capturing: state_q == AcqCapture,
           snapshot_valid: snapshot_valid_q,
           capture_start: capture_start_q,
           search_cycles: search_cycles_q
       };
+
+  cph_acq_regs u_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reg_i      (reg_i),
+      .reg_rdata_o(reg_rdata_o),
+      .cfg_o      (cfg),
+      .status_i   (status)
+  );
 
   `CPH_ASSERT(RecordStable, rec_valid_q && !rec_ready_i |=> rec_valid_q && $stable(rec_q))
   `CPH_ASSERT(ReadOnlyValid, rec_rd_i.valid |-> rec_valid_q)

@@ -9,15 +9,19 @@ module cph_corr #(
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  cph_pkg::sample_bus_t                    bus_i,
+    input  cph_pkg::reg_req_t                       reg_i,
+    output logic                  [           31:0] reg_rdata_o,
     input  logic                                    cmd_valid_i,
-    input  cph_pkg::chan_cmd_t                      cmd_i,
+    input  cph_pkg::chan_op_e                       cmd_op_i,
+    input  cph_pkg::chan_t                          cmd_chan_i,
     input  cph_pkg::loop_post_t                     loop_post_i,
     output logic                  [NumChannels-1:0] open_o,
     output logic                  [NumChannels-1:0] loop_mode_o,
     output logic                  [NumChannels-1:0] pending_o,
     output cph_pkg::gen_t         [NumChannels-1:0] gen_o,
     input  cph_pkg::chan_t                          status_sel_i,
-    output cph_pkg::chan_status_t                   status_o,
+    input  cph_pkg::status_word_t                   status_word_i,
+    output logic                  [           31:0] status_o,
     output logic                  [NumChannels-1:0] rec_pending_o,
     input  cph_pkg::chan_t                          rec_sel_i,
     input  cph_pkg::beat_rd_t                       rec_rd_i,
@@ -54,13 +58,29 @@ module cph_corr #(
     return loc;
   endfunction
 
+  // channel settings and the command that commits them
+  logic               cmd_valid;
+  cph_pkg::chan_cmd_t cmd;
+
+  cph_corr_regs u_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reg_i      (reg_i),
+      .reg_rdata_o(reg_rdata_o),
+      .cmd_valid_i(cmd_valid_i),
+      .cmd_op_i   (cmd_op_i),
+      .cmd_chan_i (cmd_chan_i),
+      .cmd_valid_o(cmd_valid),
+      .cmd_o      (cmd)
+  );
+
   chan_loc_t cmd_loc;
   chan_loc_t post_loc;
   chan_loc_t status_loc;
   chan_loc_t rec_loc;
   chan_loc_t loop_loc;
 
-  assign cmd_loc    = locate(cmd_i.chan);
+  assign cmd_loc    = locate(cmd.chan);
   assign post_loc   = locate(loop_post_i.chan);
   assign status_loc = locate(status_sel_i);
   assign rec_loc    = locate(rec_sel_i);
@@ -85,9 +105,9 @@ module cph_corr #(
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .bus_i(bus_i),
-        .cmd_valid_i(cmd_valid_i && cmd_loc.valid && cmd_loc.engine == cph_pkg::EngineWidth'(e)),
+        .cmd_valid_i(cmd_valid && cmd_loc.valid && cmd_loc.engine == cph_pkg::EngineWidth'(e)),
         .cmd_slot_i(cmd_loc.slot),
-        .cmd_i(cmd_i),
+        .cmd_i(cmd),
         .post_valid_i(loop_post_i.valid && post_loc.valid && post_loc.engine == cph_pkg::EngineWidth'(e)),
         .post_slot_i(post_loc.slot),
         .post_i(loop_post_i),
@@ -130,20 +150,25 @@ module cph_corr #(
 
   // read ports
   // an engine answers the status select in the next cycle
-  logic                            status_valid_q;
-  logic [cph_pkg::EngineWidth-1:0] status_engine_q;
+  logic                                             status_valid_q;
+  logic                  [cph_pkg::EngineWidth-1:0] status_engine_q;
+  cph_pkg::status_word_t                            status_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_valid_q  <= 1'b0;
       status_engine_q <= '0;
+      status_word_q   <= '0;
     end else begin
       status_valid_q  <= status_loc.valid;
       status_engine_q <= status_loc.engine;
+      status_word_q   <= status_word_i;
     end
   end
 
-  assign status_o    = status_valid_q ? engine_status[status_engine_q] : '0;
+  assign status_o = status_valid_q ? cph_pkg::chan_status_word(
+      engine_status[status_engine_q], status_word_q
+  ) : '0;
   assign dump_lost_o = |engine_dump_lost;
 
   // A record beat returns RecReadLatency cycles after its read, and the header beat gets the
@@ -196,14 +221,14 @@ module cph_corr #(
   assign loop_ready_o = !(|engine_rec_busy);
   assign loop_entry_o = engine_loop_entry[loop_engine_q];
 
-  `CPH_ASSERT(cmd_chan_range, cmd_valid_i && cmd_i.op != cph_pkg::ChanNop |-> cmd_loc.valid)
+  `CPH_ASSERT(cmd_chan_range, cmd_valid && cmd.op != cph_pkg::ChanNop |-> cmd_loc.valid)
   `CPH_ASSERT(post_chan_range, loop_post_i.valid |-> post_loc.valid)
   `CPH_ASSERT(rec_read_range, rec_rd_i.valid |-> rec_loc.valid)
   `CPH_ASSERT(rec_take_range, rec_take_i |-> rec_loc.valid)
   `CPH_ASSERT(loop_take_range, loop_take_i |-> loop_loc.valid)
   `CPH_ASSERT(loop_take_ready, loop_take_i |-> loop_ready_o)
   `CPH_ASSERT(one_record_read, $onehot0(engine_rec_busy))
-  `CPH_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
+  `CPH_ASSERT_KNOWN(cmd_valid_known, cmd_valid)
   `CPH_ASSERT_KNOWN(loop_post_known, loop_post_i.valid)
 
 endmodule

@@ -21,27 +21,29 @@ module cph_host_regs
     output logic                    pready_o,
     output logic                    pslverr_o,
 
+    output reg_req_t                       reg_o,
+    input  logic         [           31:0] corr_reg_i,
+    input  logic         [           31:0] loop_reg_i,
+    input  logic         [           31:0] meas_reg_i,
+    input  logic         [           31:0] acq_reg_i,
     output logic                           cmd_valid_o,
-    output chan_cmd_t                      cmd_o,
+    output chan_op_e                       cmd_op_o,
+    output chan_t                          cmd_chan_o,
     input  logic         [NumChannels-1:0] open_i,
     input  logic         [NumChannels-1:0] loop_mode_i,
     output chan_t                          status_sel_o,
-    input  chan_status_t                   status_i,
+    output status_word_t                   status_word_o,
+    input  logic         [           31:0] status_i,
     output logic                           loop_cfg_valid_o,
     output chan_t                          loop_cfg_chan_o,
-    output loop_cfg_t                      loop_cfg_o,
+    output logic                           loop_cfg_enable_o,
     input  loop_status_t                   loop_status_i,
     output logic                           tic_cmd_o,
     output logic                           tic_enable_o,
-    output tic_cfg_t                       tic_cfg_o,
-    input  logic         [           31:0] tic_count_i,
-    input  logic         [           31:0] tic_skipped_i,
-    input  logic         [           31:0] mark_count_i,
-    input  logic         [           31:0] mark_lost_i,
     output logic                           acq_start_o,
     output logic                           acq_abort_o,
-    output acq_cfg_t                       acq_cfg_o,
-    input  acq_status_t                    acq_status_i,
+    input  logic                           acq_busy_i,
+    input  logic                           acq_snapshot_valid_i,
     input  rx_time_t                       rx_time_i,
     input  logic                           overrun_i,
     output logic         [           31:0] agc_window_o,
@@ -76,25 +78,23 @@ module cph_host_regs
   localparam logic [10:0] HistBase = RegAgcHist[10:0];
   localparam logic [10:0] HistEnd = HistBase + 11'(NumBands * 2 * HistBins * 4);
   localparam logic [5:0] ChLast = ChLost;
+  localparam logic [15:0] LoopEnd = RegLoopCoef0 + 16'(4 * LoopCoefs);
 
-  if (LoopStatusLatency != 1) begin : g_latency_check
-    $error("the status window reads the loop status one cycle after the select");
+  // Every remote read is answered in the access phase, so the slave needs no wait state.
+  if (LoopStatusLatency != 1 || ChanStatusLatency != 1 || RegReadLatency != 1) begin : g_latency_check
+    $error("the status window and the unit registers must answer one cycle after the select");
   end
 
-  typedef enum logic [3:0] {
-    FieldState,
-    FieldEpoch,
-    FieldAppliedEpoch,
-    FieldReplaced,
-    FieldStartLo,
-    FieldStartHi,
-    FieldSlewLeft,
-    FieldCarrFcw,
-    FieldCodeFcw,
-    FieldLost,
-    FieldLoopStatus,
-    FieldNone
-  } field_e;
+  typedef enum logic [2:0] {
+    SrcLocal,
+    SrcHist,
+    SrcStatus,
+    SrcLoopStatus,
+    SrcCorr,
+    SrcLoop,
+    SrcMeas,
+    SrcAcq
+  } source_e;
 
   // apb phases
   logic        capture;
@@ -108,70 +108,40 @@ module cph_host_regs
   assign access_done = psel_i && penable_i && pready_o;
   assign write_done  = access_done && pwrite_i;
 
-  // staging and configuration registers
-  logic     [           4:0]       ch_sig_q;
-  logic     [          26:0]       ch_code0_q;
-  logic     [          26:0]       ch_code1_q;
-  logic     [          12:0]       ch_code2_q;
-  chip_t                           ch_code_len_q;
-  chip_t                           ch_short_len_q;
-  logic     [ SecPeriod-1:0]       ch_nh_data_q;
-  logic     [ SecPeriod-1:0]       ch_nh_pilot_q;
-  logic     [          31:0]       ch_half_spacing_q;
-  logic     [          31:0]       ch_carr_fcw_q;
-  logic     [          31:0]       ch_code_fcw_q;
-  logic     [          31:0]       ch_slew_chips_q;
-  logic     [          31:0]       ch_slew_frac_q;
-  logic     [           9:0]       ch_coh_q;
-  logic     [          31:0]       loop_ctrl_q;
-  logic     [ LoopCoefs-1:0][31:0] loop_coef_q;
-  logic     [          31:0]       tic_period_q;
-  rx_time_t                        tic_start_q;
-  logic     [          31:0]       pps_offset_q;
-  logic     [          15:0]       pps_offset_frac_q;
-  logic     [          31:0]       pps_width_q;
-  logic     [          15:0]       pps_tics_q;
-  logic     [          11:0]       acq_cfg_q;
-  logic     [           9:0]       acq_g2_q;
-  logic     [          31:0]       acq_dopp_start_q;
-  logic     [          31:0]       acq_dopp_step_q;
-  logic     [           6:0]       acq_dopp_count_q;
-  logic     [          57:0]       ring_base_q;
-  logic     [IndexWidth-1:0]       ring_size_q;
-  logic     [IndexWidth-1:0]       ring_rd_q;
-  logic     [          31:0]       coal_threshold_q;
-  logic     [          31:0]       coal_timeout_q;
-  logic     [ NumStatus-1:0]       irq_enable_q;
-  logic     [          31:0]       agc_window_q;
-  logic     [          15:0]       cmd_err_q;
-  logic     [          31:0]       overruns_q;
-  logic     [          31:0]       rx_time_hi_q;
-  logic     [          31:0]       acq_cap_hi_q;
+  // local registers
+  logic     [          57:0] ring_base_q;
+  logic     [IndexWidth-1:0] ring_size_q;
+  logic     [IndexWidth-1:0] ring_rd_q;
+  logic     [          31:0] coal_threshold_q;
+  logic     [          31:0] coal_timeout_q;
+  logic     [ NumStatus-1:0] irq_enable_q;
+  logic     [          31:0] agc_window_q;
+  logic     [          15:0] cmd_err_q;
+  logic     [          31:0] overruns_q;
+  logic     [          31:0] rx_time_hi_q;
 
   // command word and its check
-  chan_t                           cmd_chan;
-  cmd_err_e                        cmd_check;
+  chan_t                     cmd_chan;
+  cmd_err_e                  cmd_check;
 
   assign cmd_chan = pwdata_i[13:8];
 
   // read decode
-  logic   [31:0] read_data;
-  logic          read_mapped;
-  logic          window_zero;
-  field_e        window_field;
-  logic          hist_hit;
-  logic   [10:0] hist_offset;
-  chan_t         window_chan;
+  logic         [31:0] read_data;
+  logic                read_mapped;
+  source_e             read_source;
+  status_word_t        window_word;
+  logic         [10:0] hist_offset;
+  chan_t               window_chan;
 
   assign window_chan = addr[11:6];
+  assign window_word = status_index(addr[5:0]);
   assign hist_offset = addr[10:0] - HistBase;
 
   always_comb begin
-    read_data    = '0;
-    read_mapped  = 1'b1;
-    window_zero  = 1'b0;
-    window_field = FieldNone;
-    hist_hit     = 1'b0;
+    read_data   = '0;
+    read_mapped = 1'b1;
+    read_source = SrcLocal;
 
     unique case (addr)
       RegId: begin
@@ -199,101 +169,60 @@ module cph_host_regs
       RegDropMark:      read_data = drop_count_i[3];
       RegOverruns:      read_data = overruns_q;
 
-      RegTicPeriod:     read_data = tic_period_q;
-      RegTicStartLo:    read_data = tic_start_q[31:0];
-      RegTicStartHi:    read_data = tic_start_q[63:32];
-      RegPpsOffset:     read_data = pps_offset_q;
-      RegPpsOffsetFrac: read_data[15:0] = pps_offset_frac_q;
-      RegPpsWidth:      read_data = pps_width_q;
-      RegPpsTics:       read_data[15:0] = pps_tics_q;
-      RegTicCount:      read_data = tic_count_i;
-      RegTicSkipped:    read_data = tic_skipped_i;
-      RegMarkCount:     read_data = mark_count_i;
-      RegMarkOverrun:   read_data = mark_lost_i;
-
-      RegAcqCfg:       read_data[11:0] = acq_cfg_q;
-      RegAcqG2:        read_data[9:0] = acq_g2_q;
-      RegAcqDoppStart: read_data = acq_dopp_start_q;
-      RegAcqDoppStep:  read_data = acq_dopp_step_q;
-      RegAcqDoppCount: read_data[6:0] = acq_dopp_count_q;
-      RegAcqStatus: begin
-        read_data[2:0] = {acq_status_i.snapshot_valid, acq_status_i.capturing, acq_status_i.busy};
+      RegTicPeriod, RegTicStartLo, RegTicStartHi, RegPpsOffset, RegPpsOffsetFrac, RegPpsWidth,
+          RegPpsTics, RegTicCount, RegTicSkipped, RegMarkCount, RegMarkOverrun: begin
+        read_source = SrcMeas;
       end
-      RegAcqCapLo:     read_data = acq_status_i.capture_start[31:0];
-      RegAcqCapHi:     read_data = acq_cap_hi_q;
-      RegAcqCycles:    read_data = acq_status_i.search_cycles;
 
-      RegChSig:         read_data[4:0] = ch_sig_q;
-      RegChCode0:       read_data[26:0] = ch_code0_q;
-      RegChCode1:       read_data[26:0] = ch_code1_q;
-      RegChCode2:       read_data[12:0] = ch_code2_q;
-      RegChCodeLen:     read_data[ChipWidth-1:0] = ch_code_len_q;
-      RegChShortLen:    read_data[ChipWidth-1:0] = ch_short_len_q;
-      RegChNhData:      read_data[SecPeriod-1:0] = ch_nh_data_q;
-      RegChNhPilot:     read_data[SecPeriod-1:0] = ch_nh_pilot_q;
-      RegChHalfSpacing: read_data = ch_half_spacing_q;
-      RegChCarrFcw:     read_data = ch_carr_fcw_q;
-      RegChCodeFcw:     read_data = ch_code_fcw_q;
-      RegChSlewChips:   read_data = ch_slew_chips_q;
-      RegChSlewFrac:    read_data = ch_slew_frac_q;
-      RegChCoh:         read_data[9:0] = ch_coh_q;
-      RegLoopCtrl:      read_data = loop_ctrl_q;
+      RegAcqCfg, RegAcqG2, RegAcqDoppStart, RegAcqDoppStep, RegAcqDoppCount, RegAcqStatus,
+          RegAcqCapLo, RegAcqCapHi, RegAcqCycles: begin
+        read_source = EnableAcq ? SrcAcq : SrcLocal;
+      end
+
+      RegChSig, RegChCode0, RegChCode1, RegChCode2, RegChCodeLen, RegChShortLen, RegChNhData,
+          RegChNhPilot, RegChHalfSpacing, RegChCarrFcw, RegChCodeFcw, RegChSlewChips,
+          RegChSlewFrac, RegChCoh: begin
+        read_source = SrcCorr;
+      end
 
       RegAgcWindow: read_data = agc_window_q;
       RegAgcStatus: read_data = agc_windows_i;
 
       default: begin
         read_mapped = 1'b0;
-        if ((addr >= RegLoopCoef0) && (addr < RegLoopCoef0 + 16'(4 * LoopCoefs))) begin
+        if ((addr >= RegLoopCtrl) && (addr < LoopEnd)) begin
           read_mapped = 1'b1;
-          read_data   = loop_coef_q[addr[4:2]-3'd1];
+          read_source = EnableLoops ? SrcLoop : SrcLocal;
         end
         if ((addr[15:11] == '0) && (addr[10:0] >= HistBase) && (addr[10:0] < HistEnd)) begin
           read_mapped = 1'b1;
-          hist_hit    = 1'b1;
+          read_source = SrcHist;
         end
         if ((addr[15:12] == RegChanBase[15:12]) && (32'(window_chan) < TotalChannels) &&
             (addr[5:0] <= ChLast)) begin
           read_mapped = 1'b1;
-          window_zero = 32'(window_chan) >= WindowChannels;
-          unique case (addr[5:0])
-            ChState:        window_field = FieldState;
-            ChEpoch:        window_field = FieldEpoch;
-            ChAppliedEpoch: window_field = FieldAppliedEpoch;
-            ChReplaced:     window_field = FieldReplaced;
-            ChStartLo:      window_field = FieldStartLo;
-            ChStartHi:      window_field = FieldStartHi;
-            ChSlewLeft:     window_field = FieldSlewLeft;
-            ChLoopStatus:   window_field = FieldLoopStatus;
-            ChCarrFcw:      window_field = FieldCarrFcw;
-            ChCodeFcw:      window_field = FieldCodeFcw;
-            ChLost:         window_field = FieldLost;
-            default:        window_field = FieldNone;
-          endcase
-          if (window_zero) begin
-            window_field = FieldNone;
+          if (32'(window_chan) < WindowChannels) begin
+            read_source = (addr[5:0] == ChLoopStatus) ? SrcLoopStatus : SrcStatus;
           end
         end
       end
     endcase
-
-    // left-out features read as zero
-    if (!EnableAcq && (addr[15:8] == 8'h00) && (addr[7:5] == 3'b110)) begin
-      read_data = '0;
-    end
-    if (!EnableAcq && (addr == RegAcqCycles)) begin
-      read_data = '0;
-    end
-    if (!EnableLoops && (addr >= RegLoopCtrl) && (addr < RegLoopCoef0 + 16'(4 * LoopCoefs))) begin
-      read_data = '0;
-    end
   end
 
-  // the engines, the loops and the front end answer one cycle after the select
-  assign status_sel_o = window_chan;
-  assign hist_band_o  = hist_offset[8:7];
-  assign hist_q_o     = hist_offset[6];
-  assign hist_bin_o   = hist_offset[5:2];
+  // The engines, the loops, the front end and the unit registers answer one cycle after the
+  // select, which is held through the access phase.
+  logic unit_hit;
+
+  assign unit_hit      = read_source inside {SrcCorr, SrcLoop, SrcMeas, SrcAcq};
+  assign reg_o.write   = write_done && unit_hit;
+  assign reg_o.read    = capture && !pwrite_i && unit_hit;
+  assign reg_o.addr    = reg_word(addr);
+  assign reg_o.wdata   = pwdata_i;
+  assign status_sel_o  = window_chan;
+  assign status_word_o = window_word;
+  assign hist_band_o   = hist_offset[8:7];
+  assign hist_q_o      = hist_offset[6];
+  assign hist_bin_o    = hist_offset[5:2];
 
   logic unused;
   assign unused = ^{hist_offset[10:9], hist_offset[1:0], loop_status_i.rsvd};
@@ -304,15 +233,13 @@ module cph_host_regs
   logic     [31:0] rdata_q;
   logic            pslverr_q;
   cmd_err_e        check_q;
-  field_e          field_q;
-  logic            hist_read_q;
+  source_e         source_q;
 
   always_ff @(posedge clk_i) begin
     if (capture) begin
-      rdata_q     <= read_data;
-      check_q     <= cmd_check;
-      field_q     <= pwrite_i ? FieldNone : window_field;
-      hist_read_q <= !pwrite_i && hist_hit;
+      rdata_q  <= read_data;
+      check_q  <= cmd_check;
+      source_q <= pwrite_i ? SrcLocal : read_source;
     end
   end
 
@@ -321,33 +248,12 @@ module cph_host_regs
   end
 
   // access phase data
-  logic [31:0] window_data;
-
   always_comb begin
-    unique case (field_q)
-      FieldState: begin
-        window_data = {
-          16'h0000,
-          status_i.gen,
-          3'b000,
-          status_i.restart,
-          status_i.slewing,
-          status_i.pending,
-          status_i.loop_mode,
-          status_i.open
-        };
-      end
-      FieldEpoch:        window_data = status_i.epoch;
-      FieldAppliedEpoch: window_data = status_i.applied_epoch;
-      FieldReplaced:     window_data = {16'h0000, status_i.replaced};
-      FieldStartLo:      window_data = status_i.start[31:0];
-      FieldStartHi:      window_data = status_i.start[63:32];
-      FieldSlewLeft:     window_data = status_i.slew_left;
-      FieldCarrFcw:      window_data = status_i.carr_fcw;
-      FieldCodeFcw:      window_data = status_i.code_fcw;
-      FieldLost:         window_data = {16'h0000, status_i.lost};
-      FieldLoopStatus: begin
-        window_data = {
+    unique case (source_q)
+      SrcHist:   prdata_o = hist_count_i;
+      SrcStatus: prdata_o = status_i;
+      SrcLoopStatus: begin
+        prdata_o = {
           5'b00000,
           loop_status_i.pilot_inv,
           loop_status_i.bit_phase,
@@ -359,9 +265,12 @@ module cph_host_regs
           loop_status_i.cn0
         };
       end
-      default:           window_data = rdata_q;
+      SrcCorr:   prdata_o = corr_reg_i;
+      SrcLoop:   prdata_o = loop_reg_i;
+      SrcMeas:   prdata_o = meas_reg_i;
+      SrcAcq:    prdata_o = acq_reg_i;
+      default:   prdata_o = rdata_q;
     endcase
-    prdata_o = hist_read_q ? hist_count_i : window_data;
   end
 
   assign pslverr_o = pslverr_q;
@@ -375,41 +284,14 @@ module cph_host_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ch_sig_q          <= '0;
-      ch_code0_q        <= '0;
-      ch_code1_q        <= '0;
-      ch_code2_q        <= '0;
-      ch_code_len_q     <= '0;
-      ch_short_len_q    <= '0;
-      ch_nh_data_q      <= '0;
-      ch_nh_pilot_q     <= '0;
-      ch_half_spacing_q <= '0;
-      ch_carr_fcw_q     <= '0;
-      ch_code_fcw_q     <= '0;
-      ch_slew_chips_q   <= '0;
-      ch_slew_frac_q    <= '0;
-      ch_coh_q          <= '0;
-      loop_ctrl_q       <= '0;
-      loop_coef_q       <= '0;
-      tic_period_q      <= '0;
-      tic_start_q       <= '0;
-      pps_offset_q      <= '0;
-      pps_offset_frac_q <= '0;
-      pps_width_q       <= '0;
-      pps_tics_q        <= '0;
-      acq_cfg_q         <= '0;
-      acq_g2_q          <= '0;
-      acq_dopp_start_q  <= '0;
-      acq_dopp_step_q   <= '0;
-      acq_dopp_count_q  <= '0;
-      ring_base_q       <= '0;
-      ring_size_q       <= '0;
-      ring_rd_q         <= '0;
-      coal_threshold_q  <= '0;
-      coal_timeout_q    <= '0;
-      irq_enable_q      <= '0;
-      agc_window_q      <= '0;
-      cmd_err_q         <= '0;
+      ring_base_q      <= '0;
+      ring_size_q      <= '0;
+      ring_rd_q        <= '0;
+      coal_threshold_q <= '0;
+      coal_timeout_q   <= '0;
+      irq_enable_q     <= '0;
+      agc_window_q     <= '0;
+      cmd_err_q        <= '0;
     end else begin
       if (write_done) begin
         unique case (addr)
@@ -421,39 +303,8 @@ module cph_host_regs
           RegRingRd:        ring_rd_q <= pwdata_i[IndexWidth-1:0];
           RegCoalThreshold: coal_threshold_q <= pwdata_i;
           RegCoalTimeout:   coal_timeout_q <= pwdata_i;
-          RegTicPeriod:     tic_period_q <= pwdata_i;
-          RegTicStartLo:    tic_start_q[31:0] <= pwdata_i;
-          RegTicStartHi:    tic_start_q[63:32] <= pwdata_i;
-          RegPpsOffset:     pps_offset_q <= pwdata_i;
-          RegPpsOffsetFrac: pps_offset_frac_q <= pwdata_i[15:0];
-          RegPpsWidth:      pps_width_q <= pwdata_i;
-          RegPpsTics:       pps_tics_q <= pwdata_i[15:0];
-          RegAcqCfg:        acq_cfg_q <= EnableAcq ? pwdata_i[11:0] : '0;
-          RegAcqG2:         acq_g2_q <= EnableAcq ? pwdata_i[9:0] : '0;
-          RegAcqDoppStart:  acq_dopp_start_q <= EnableAcq ? pwdata_i : '0;
-          RegAcqDoppStep:   acq_dopp_step_q <= EnableAcq ? pwdata_i : '0;
-          RegAcqDoppCount:  acq_dopp_count_q <= EnableAcq ? pwdata_i[6:0] : '0;
-          RegChSig:         ch_sig_q <= pwdata_i[4:0];
-          RegChCode0:       ch_code0_q <= pwdata_i[26:0];
-          RegChCode1:       ch_code1_q <= pwdata_i[26:0];
-          RegChCode2:       ch_code2_q <= pwdata_i[12:0];
-          RegChCodeLen:     ch_code_len_q <= pwdata_i[ChipWidth-1:0];
-          RegChShortLen:    ch_short_len_q <= pwdata_i[ChipWidth-1:0];
-          RegChNhData:      ch_nh_data_q <= pwdata_i[SecPeriod-1:0];
-          RegChNhPilot:     ch_nh_pilot_q <= pwdata_i[SecPeriod-1:0];
-          RegChHalfSpacing: ch_half_spacing_q <= pwdata_i;
-          RegChCarrFcw:     ch_carr_fcw_q <= pwdata_i;
-          RegChCodeFcw:     ch_code_fcw_q <= pwdata_i;
-          RegChSlewChips:   ch_slew_chips_q <= pwdata_i;
-          RegChSlewFrac:    ch_slew_frac_q <= pwdata_i;
-          RegChCoh:         ch_coh_q <= pwdata_i[9:0];
-          RegLoopCtrl:      loop_ctrl_q <= EnableLoops ? pwdata_i : '0;
           RegAgcWindow:     agc_window_q <= pwdata_i;
-          default: begin
-            if (EnableLoops && (addr >= RegLoopCoef0) && (addr < RegLoopCoef0 + 16'(4 * LoopCoefs))) begin
-              loop_coef_q[addr[4:2]-3'd1] <= pwdata_i;
-            end
-          end
+          default:          ;
         endcase
       end
       if (cmd_reject) begin
@@ -473,75 +324,44 @@ module cph_host_regs
       .EnableAcq  (EnableAcq),
       .EnableLoops(EnableLoops)
   ) u_cmd (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .op_i(pwdata_i[3:0]),
-      .chan_i(cmd_chan),
-      .enable_i(pwdata_i[16]),
-      .accept_i(cmd_accept),
-      .check_o(cmd_check),
-      .ch_sig_i(ch_sig_q),
-      .ch_code0_i(ch_code0_q),
-      .ch_code1_i(ch_code1_q),
-      .ch_code2_i(ch_code2_q),
-      .ch_code_len_i(ch_code_len_q),
-      .ch_short_len_i(ch_short_len_q),
-      .ch_nh_data_i(ch_nh_data_q),
-      .ch_nh_pilot_i(ch_nh_pilot_q),
-      .ch_half_spacing_i(ch_half_spacing_q),
-      .ch_carr_fcw_i(ch_carr_fcw_q),
-      .ch_code_fcw_i(ch_code_fcw_q),
-      .ch_slew_chips_i(ch_slew_chips_q),
-      .ch_slew_frac_i(ch_slew_frac_q),
-      .ch_coh_i(ch_coh_q),
-      .loop_ctrl_i(loop_ctrl_q[31:1]),
-      .loop_coef_i(loop_coef_q),
-      .tic_period_i(tic_period_q),
-      .tic_start_i(tic_start_q),
-      .pps_offset_i(pps_offset_q),
-      .pps_offset_frac_i(pps_offset_frac_q),
-      .pps_width_i(pps_width_q),
-      .pps_tics_i(pps_tics_q),
-      .acq_cfg_i(acq_cfg_q),
-      .acq_g2_i(acq_g2_q),
-      .acq_dopp_start_i(acq_dopp_start_q),
-      .acq_dopp_step_i(acq_dopp_step_q),
-      .acq_dopp_count_i(acq_dopp_count_q),
-      .open_i(open_i),
-      .loop_mode_i(loop_mode_i),
-      .acq_busy_i(acq_status_i.busy || acq_status_i.capturing),
-      .snapshot_valid_i(acq_status_i.snapshot_valid),
-      .cmd_valid_o(cmd_valid_o),
-      .cmd_o(cmd_o),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .op_i            (pwdata_i[3:0]),
+      .chan_i          (cmd_chan),
+      .enable_i        (pwdata_i[16]),
+      .accept_i        (cmd_accept),
+      .check_o         (cmd_check),
+      .stage_write_i   (write_done),
+      .stage_addr_i    (addr),
+      .stage_data_i    (pwdata_i),
+      .open_i          (open_i),
+      .loop_mode_i     (loop_mode_i),
+      .acq_busy_i      (acq_busy_i),
+      .snapshot_valid_i(acq_snapshot_valid_i),
+      .cmd_valid_o     (cmd_valid_o),
+      .cmd_op_o        (cmd_op_o),
+      .cmd_chan_o      (cmd_chan_o),
       .loop_cfg_valid_o(loop_cfg_valid_o),
-      .loop_cfg_chan_o(loop_cfg_chan_o),
-      .loop_cfg_o(loop_cfg_o),
-      .tic_cmd_o(tic_cmd_o),
-      .tic_enable_o(tic_enable_o),
-      .tic_cfg_o(tic_cfg_o),
-      .acq_start_o(acq_start_o),
-      .acq_abort_o(acq_abort_o),
-      .acq_cfg_o(acq_cfg_o)
+      .loop_cfg_chan_o (loop_cfg_chan_o),
+      .loop_enable_o   (loop_cfg_enable_o),
+      .tic_cmd_o       (tic_cmd_o),
+      .tic_enable_o    (tic_enable_o),
+      .acq_start_o     (acq_start_o),
+      .acq_abort_o     (acq_abort_o)
   );
 
-  // wide counters and their latched high words
+  // wide counters and the latched high word of receiver time
   logic rx_time_lo_read;
-  logic acq_cap_lo_read;
 
   assign rx_time_lo_read = capture && !pwrite_i && (addr == RegRxTimeLo);
-  assign acq_cap_lo_read = capture && !pwrite_i && (addr == RegAcqCapLo);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_time_hi_q <= '0;
-      acq_cap_hi_q <= '0;
       overruns_q   <= '0;
     end else begin
       if (rx_time_lo_read) begin
         rx_time_hi_q <= rx_time_i[63:32];
-      end
-      if (acq_cap_lo_read) begin
-        acq_cap_hi_q <= EnableAcq ? acq_status_i.capture_start[63:32] : '0;
       end
       if (overrun_i) begin
         overruns_q <= overruns_q + 32'd1;
@@ -568,5 +388,6 @@ module cph_host_regs
   `CPH_ASSUME(ApbStableAddr, (psel_i && penable_i) |-> $stable(paddr_i) && $stable(pwrite_i))
   `CPH_ASSERT(ApbNoErrorIdle, !access_done |-> !pslverr_o)
   `CPH_ASSERT_KNOWN(ReadyKnown, pready_o)
+  `CPH_ASSERT(UnitReadOrWrite, !(reg_o.read && reg_o.write))
 
 endmodule

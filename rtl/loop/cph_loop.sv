@@ -16,7 +16,9 @@ module cph_loop #(
     input  cph_pkg::gen_t         [NumChannels-1:0] gen_i,
     input  logic                                    cfg_valid_i,
     input  cph_pkg::chan_t                          cfg_chan_i,
-    input  cph_pkg::loop_cfg_t                      cfg_i,
+    input  logic                                    cfg_enable_i,
+    input  cph_pkg::reg_req_t                       reg_i,
+    output logic                  [           31:0] reg_rdata_o,
     output cph_pkg::loop_post_t                     post_o,
     input  cph_pkg::chan_t        [StatusPorts-1:0] status_sel_i,
     output cph_pkg::loop_status_t [StatusPorts-1:0] status_o
@@ -38,11 +40,9 @@ module cph_loop #(
     coef_t [LoopCoefs-2:0] coef;
     logic [31:0] code_base;
   } cfg_word_t;
-
   localparam int unsigned StateWidth = $bits(loop_state_t);
   localparam int unsigned CfgWidth = $bits(cfg_word_t);
   localparam int unsigned RamWidth = (StateWidth > CfgWidth) ? StateWidth : CfgWidth;
-
   typedef enum logic [2:0] {
     LoopIdle,
     LoopTake,
@@ -50,7 +50,6 @@ module cph_loop #(
     LoopRun,
     LoopCommit
   } loop_state_e;
-
   typedef enum logic {
     RegionState = 1'b0,
     RegionCfg   = 1'b1
@@ -64,6 +63,7 @@ module cph_loop #(
   logic [NumChannels-1:0] status_valid_q;
   loop_status_t [NumChannels-1:0] status_q;
   cfg_word_t cfg_q;
+  loop_cfg_t cfg;
 
   // captured dump
   cplx_t early_q;
@@ -112,17 +112,17 @@ module cph_loop #(
   loop_state_t state_rdata;
   loop_state_t state_wdata;
 
-  assign cfg_write  = cfg_valid_i && cfg_i.ctrl[CtrlEnable];
+  assign cfg_write  = cfg_valid_i && cfg.ctrl[CtrlEnable];
   assign fifo_pop   = (state_q == LoopIdle) && !fifo_empty && !cfg_write;
   assign state_read = (state_q == LoopStart) && !cfg_write;
   assign commit     = (state_q == LoopCommit) && commit_ok && !cfg_write;
 
   always_comb begin
-    cfg_word_in.ctrl = cfg_i.ctrl[31:1];
+    cfg_word_in.ctrl = cfg.ctrl[31:1];
     for (int k = 0; k < LoopCoefs - 1; k++) begin
-      cfg_word_in.coef[k] = coef_t'(cfg_i.coef[k][$bits(coef_t)-1:0]);
+      cfg_word_in.coef[k] = coef_t'(cfg.coef[k][$bits(coef_t)-1:0]);
     end
-    cfg_word_in.code_base = cfg_i.coef[CoefCodeBase];
+    cfg_word_in.code_base = cfg.coef[CoefCodeBase];
   end
 
   always_comb begin
@@ -311,8 +311,8 @@ module cph_loop #(
         status_valid_q[chan_q] <= 1'b1;
       end
       if (cfg_valid_i) begin
-        mode_q[cfg_chan_i]         <= cfg_i.ctrl[CtrlEnable];
-        seed_q[cfg_chan_i]         <= cfg_i.ctrl[CtrlEnable];
+        mode_q[cfg_chan_i]         <= cfg.ctrl[CtrlEnable];
+        seed_q[cfg_chan_i]         <= cfg.ctrl[CtrlEnable];
         status_valid_q[cfg_chan_i] <= 1'b0;
       end
     end
@@ -354,6 +354,16 @@ module cph_loop #(
     post_o.sec_valid = core_sec_valid;
     post_o.sec_phase = core_sec_phase;
   end
+
+  // staged configuration, taken into the channel's RAM word on a LOOPS command
+  cph_loop_regs u_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reg_i      (reg_i),
+      .reg_rdata_o(reg_rdata_o),
+      .enable_i   (cfg_enable_i),
+      .cfg_o      (cfg)
+  );
 
   `CPH_ASSERT(LoopChanRange, state_q != LoopIdle |-> chan_q < chan_t'(NumChannels))
   `CPH_ASSERT(LoopCfgChanRange, cfg_valid_i |-> cfg_chan_i < chan_t'(NumChannels))

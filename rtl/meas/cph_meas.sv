@@ -11,7 +11,8 @@ module cph_meas
     output logic                          tic_next_o,
     input  logic                          tic_cmd_i,
     input  logic                          tic_enable_i,
-    input  tic_cfg_t                      tic_cfg_i,
+    input  reg_req_t                      reg_i,
+    output logic         [          31:0] reg_rdata_o,
     input  snap_wr_t     [NumEngines-1:0] snap_i,
     output chan_t                         loop_status_sel_o,
     input  loop_status_t                  loop_status_i,
@@ -30,22 +31,23 @@ module cph_meas
     output logic         [          63:0] mark_beat_o,
     output logic                          tic_event_o,
     output logic                          tic_skip_o,
-    output logic                          mark_event_o,
-    output logic         [          31:0] tic_count_o,
-    output logic         [          31:0] tic_skipped_o,
-    output logic         [          31:0] mark_count_o,
-    output logic         [          31:0] mark_lost_o
+    output logic                          mark_event_o
 );
 
   // the samples themselves are not needed here
   logic unused_samples;
   assign unused_samples = ^bus_i.sample;
 
+  // registers
+  tic_cfg_t        tic_cfg;
+  logic     [31:0] mark_count;
+  logic     [31:0] mark_lost;
+
   // schedule and pps
-  logic        tic;
-  logic [31:0] tic_index;
-  logic        pps_place;
-  logic [31:0] residual;
+  logic            tic;
+  logic     [31:0] tic_index;
+  logic            pps_place;
+  logic     [31:0] residual;
 
   cph_meas_sched u_sched (
       .clk_i      (clk_i),
@@ -55,7 +57,7 @@ module cph_meas
       .rx_time_i  (bus_i.rx_time),
       .cmd_i      (tic_cmd_i),
       .enable_i   (tic_enable_i),
-      .cfg_i      (tic_cfg_i),
+      .cfg_i      (tic_cfg),
       .tic_next_o (tic_next_o),
       .tic_o      (tic),
       .index_o    (tic_index),
@@ -94,10 +96,20 @@ module cph_meas
     end
   end
 
-  assign tic_event_o   = event_q;
-  assign tic_skip_o    = skip_q;
-  assign tic_count_o   = count_q;
-  assign tic_skipped_o = skipped_q;
+  assign tic_event_o = event_q;
+  assign tic_skip_o  = skip_q;
+
+  cph_meas_regs u_regs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .reg_i        (reg_i),
+      .reg_rdata_o  (reg_rdata_o),
+      .cfg_o        (tic_cfg),
+      .tic_count_i  (count_q),
+      .tic_skipped_i(skipped_q),
+      .mark_count_i (mark_count),
+      .mark_lost_i  (mark_lost)
+  );
 
   // tic set
   cph_meas_set #(
@@ -134,8 +146,8 @@ module cph_meas
       .rd_i        (mark_rd_i),
       .beat_o      (mark_beat_o),
       .event_o     (mark_event_o),
-      .count_o     (mark_count_o),
-      .lost_o      (mark_lost_o)
+      .count_o     (mark_count),
+      .lost_o      (mark_lost)
   );
 
   // assertions

@@ -345,6 +345,30 @@ package cph_pkg;
   // loop status is read by channel and arrives LoopStatusLatency cycles after the select
   localparam int unsigned LoopStatusLatency = 1;
 
+  // Channel status is read one word at a time, by channel and by the word index of its window,
+  // and arrives ChanStatusLatency cycles after the select.
+  localparam int unsigned ChanStatusLatency = 1;
+  localparam int unsigned StatusWordWidth = 4;
+  typedef logic [StatusWordWidth-1:0] status_word_t;
+
+  // Unit registers sit on one bus from the host, addressed by the word address of the register
+  // map. A write takes effect at the end of its cycle, and a read returns its word
+  // RegReadLatency cycles later.
+  localparam int unsigned RegAddrWidth = 7;
+  localparam int unsigned RegReadLatency = 1;
+  typedef logic [RegAddrWidth-1:0] reg_addr_t;
+
+  typedef struct packed {
+    logic        write;
+    logic        read;
+    reg_addr_t   addr;
+    logic [31:0] wdata;
+  } reg_req_t;
+
+  function automatic reg_addr_t reg_word(logic [15:0] addr);
+    return reg_addr_t'(addr >> 2);
+  endfunction
+
   localparam int unsigned MarkFlagTic = 0;
   localparam int unsigned MarkFlagPps = 1;
   localparam int unsigned AcqFlagLast = 0;
@@ -509,6 +533,43 @@ package cph_pkg;
   localparam logic [5:0] ChCarrFcw = 6'h20;
   localparam logic [5:0] ChCodeFcw = 6'h24;
   localparam logic [5:0] ChLost = 6'h28;
+
+  function automatic status_word_t status_index(logic [5:0] offset);
+    return status_word_t'(offset >> 2);
+  endfunction
+
+  // one word of the channel window, zero for the loop status word that the loops answer
+  function automatic logic [31:0] chan_status_word(chan_status_t status, status_word_t word);
+    logic [31:0] data;
+    data = '0;
+    unique case (word)
+      status_index(
+          ChState
+      ): begin
+        data = {
+          16'h0000,
+          status.gen,
+          3'b000,
+          status.restart,
+          status.slewing,
+          status.pending,
+          status.loop_mode,
+          status.open
+        };
+      end
+      status_index(ChEpoch):        data = status.epoch;
+      status_index(ChAppliedEpoch): data = status.applied_epoch;
+      status_index(ChReplaced):     data = {16'h0000, status.replaced};
+      status_index(ChStartLo):      data = status.start[31:0];
+      status_index(ChStartHi):      data = status.start[63:32];
+      status_index(ChSlewLeft):     data = status.slew_left;
+      status_index(ChCarrFcw):      data = status.carr_fcw;
+      status_index(ChCodeFcw):      data = status.code_fcw;
+      status_index(ChLost):         data = {16'h0000, status.lost};
+      default:                      data = '0;
+    endcase
+    return data;
+  endfunction
 
   localparam logic [15:0] IdMagic = 16'hC9A5;
   localparam logic [7:0] IdVersion = 8'h01;

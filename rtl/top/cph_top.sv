@@ -89,16 +89,25 @@ module cph_top
   logic                           agc_ready;
   logic         [           31:0] agc_windows;
 
+  // unit registers
+  reg_req_t                       unit_reg;
+  logic         [           31:0] corr_reg;
+  logic         [           31:0] loop_reg;
+  logic         [           31:0] meas_reg;
+  logic         [           31:0] acq_reg;
+
   // engines
   logic                           cmd_valid;
-  chan_cmd_t                      cmd;
+  chan_op_e                       cmd_op;
+  chan_t                          cmd_chan;
   loop_post_t                     loop_post;
   logic         [NumChannels-1:0] chan_open;
   logic         [NumChannels-1:0] chan_loop_mode;
   logic         [NumChannels-1:0] chan_pending;
   gen_t         [NumChannels-1:0] chan_gen;
   chan_t                          status_sel;
-  chan_status_t                   chan_status;
+  status_word_t                   status_word;
+  logic         [           31:0] chan_status;
   logic         [NumChannels-1:0] rec_pending;
   chan_t                          rec_sel;
   beat_rd_t                       rec_rd;
@@ -117,7 +126,7 @@ module cph_top
   // loops
   logic                           loop_cfg_valid;
   chan_t                          loop_cfg_chan;
-  loop_cfg_t                      loop_cfg;
+  logic                           loop_cfg_enable;
   loop_status_t                   host_status;
   chan_t                          meas_status_sel;
   loop_status_t                   meas_status;
@@ -125,7 +134,6 @@ module cph_top
   // measurements
   logic                           tic_cmd;
   logic                           tic_enable;
-  tic_cfg_t                       tic_cfg;
   logic                           tic_valid;
   rec_meta_t                      tic_meta;
   logic                           tic_ready;
@@ -139,16 +147,12 @@ module cph_top
   logic                           tic_event;
   logic                           tic_skip;
   logic                           mark_event;
-  logic         [           31:0] tic_count;
-  logic         [           31:0] tic_skipped;
-  logic         [           31:0] mark_count;
-  logic         [           31:0] mark_lost;
 
   // acquisition
   logic                           acq_start;
   logic                           acq_abort;
-  acq_cfg_t                       acq_cfg;
-  acq_status_t                    acq_status;
+  logic                           acq_busy;
+  logic                           acq_snapshot_valid;
   logic                           acq_done;
   logic                           acq_valid;
   rec_meta_t                      acq_meta;
@@ -192,14 +196,18 @@ module cph_top
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .bus_i            (bus),
+      .reg_i            (unit_reg),
+      .reg_rdata_o      (corr_reg),
       .cmd_valid_i      (cmd_valid),
-      .cmd_i            (cmd),
+      .cmd_op_i         (cmd_op),
+      .cmd_chan_i       (cmd_chan),
       .loop_post_i      (loop_post),
       .open_o           (chan_open),
       .loop_mode_o      (chan_loop_mode),
       .pending_o        (chan_pending),
       .gen_o            (chan_gen),
       .status_sel_i     (status_sel),
+      .status_word_i    (status_word),
       .status_o         (chan_status),
       .rec_pending_o    (rec_pending),
       .rec_sel_i        (rec_sel),
@@ -233,7 +241,9 @@ module cph_top
         .gen_i       (chan_gen),
         .cfg_valid_i (loop_cfg_valid),
         .cfg_chan_i  (loop_cfg_chan),
-        .cfg_i       (loop_cfg),
+        .cfg_enable_i(loop_cfg_enable),
+        .reg_i       (unit_reg),
+        .reg_rdata_o (loop_reg),
         .post_o      (loop_post),
         .status_sel_i({meas_status_sel, status_sel}),
         .status_o    ({meas_status, host_status})
@@ -244,6 +254,7 @@ module cph_top
     assign loop_post   = '0;
     assign host_status = '0;
     assign meas_status = '0;
+    assign loop_reg    = '0;
   end
 
   cph_meas #(
@@ -255,7 +266,8 @@ module cph_top
       .tic_next_o       (tic_next),
       .tic_cmd_i        (tic_cmd),
       .tic_enable_i     (tic_enable),
-      .tic_cfg_i        (tic_cfg),
+      .reg_i            (unit_reg),
+      .reg_rdata_o      (meas_reg),
       .snap_i           (snap),
       .loop_status_sel_o(meas_status_sel),
       .loop_status_i    (meas_status),
@@ -274,11 +286,7 @@ module cph_top
       .mark_beat_o      (mark_beat),
       .tic_event_o      (tic_event),
       .tic_skip_o       (tic_skip),
-      .mark_event_o     (mark_event),
-      .tic_count_o      (tic_count),
-      .tic_skipped_o    (tic_skipped),
-      .mark_count_o     (mark_count),
-      .mark_lost_o      (mark_lost)
+      .mark_event_o     (mark_event)
   );
 
   // acquisition
@@ -286,26 +294,30 @@ module cph_top
     cph_acq #(
         .AcqCorrelators(AcqCorrelators)
     ) u_acq (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_n),
-        .bus_i      (bus),
-        .start_i    (acq_start),
-        .abort_i    (acq_abort),
-        .cfg_i      (acq_cfg),
-        .status_o   (acq_status),
-        .done_o     (acq_done),
-        .rec_valid_o(acq_valid),
-        .rec_meta_o (acq_meta),
-        .rec_rd_i   (acq_rd),
-        .rec_beat_o (acq_beat),
-        .rec_ready_i(acq_ready)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .bus_i           (bus),
+        .start_i         (acq_start),
+        .abort_i         (acq_abort),
+        .reg_i           (unit_reg),
+        .reg_rdata_o     (acq_reg),
+        .busy_o          (acq_busy),
+        .snapshot_valid_o(acq_snapshot_valid),
+        .done_o          (acq_done),
+        .rec_valid_o     (acq_valid),
+        .rec_meta_o      (acq_meta),
+        .rec_rd_i        (acq_rd),
+        .rec_beat_o      (acq_beat),
+        .rec_ready_i     (acq_ready)
     );
   end else begin : g_no_acq
-    assign acq_status = '0;
-    assign acq_done   = 1'b0;
-    assign acq_valid  = 1'b0;
-    assign acq_meta   = '0;
-    assign acq_beat   = '0;
+    assign acq_reg            = '0;
+    assign acq_busy           = 1'b0;
+    assign acq_snapshot_valid = 1'b0;
+    assign acq_done           = 1'b0;
+    assign acq_valid          = 1'b0;
+    assign acq_meta           = '0;
+    assign acq_beat           = '0;
   end
 
   cph_host #(
@@ -316,92 +328,94 @@ module cph_top
       .EnableLoops (EnableLoops),
       .AxiAddrWidth(AxiAddrWidth)
   ) u_host (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .paddr_i         (paddr_i),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .prdata_o        (prdata_o),
-      .pready_o        (pready_o),
-      .pslverr_o       (pslverr_o),
-      .awid_o          (awid_o),
-      .awaddr_o        (awaddr_o),
-      .awlen_o         (awlen_o),
-      .awsize_o        (awsize_o),
-      .awburst_o       (awburst_o),
-      .awlock_o        (awlock_o),
-      .awcache_o       (awcache_o),
-      .awprot_o        (awprot_o),
-      .awvalid_o       (awvalid_o),
-      .awready_i       (awready_i),
-      .wdata_o         (wdata_o),
-      .wstrb_o         (wstrb_o),
-      .wlast_o         (wlast_o),
-      .wvalid_o        (wvalid_o),
-      .wready_i        (wready_i),
-      .bid_i           (bid_i),
-      .bresp_i         (bresp_i),
-      .bvalid_i        (bvalid_i),
-      .bready_o        (bready_o),
-      .irq_o           (irq_o),
-      .cmd_valid_o     (cmd_valid),
-      .cmd_o           (cmd),
-      .open_i          (chan_open),
-      .loop_mode_i     (chan_loop_mode),
-      .pending_i       (chan_pending),
-      .status_sel_o    (status_sel),
-      .status_i        (chan_status),
-      .rec_pending_i   (rec_pending),
-      .rec_sel_o       (rec_sel),
-      .rec_rd_o        (rec_rd),
-      .rec_beat_i      (rec_beat),
-      .rec_take_o      (rec_take),
-      .dump_lost_i     (dump_lost),
-      .loop_cfg_valid_o(loop_cfg_valid),
-      .loop_cfg_chan_o (loop_cfg_chan),
-      .loop_cfg_o      (loop_cfg),
-      .loop_status_i   (host_status),
-      .tic_cmd_o       (tic_cmd),
-      .tic_enable_o    (tic_enable),
-      .tic_cfg_o       (tic_cfg),
-      .tic_valid_i     (tic_valid),
-      .tic_meta_i      (tic_meta),
-      .tic_rd_o        (tic_rd),
-      .tic_beat_i      (tic_beat),
-      .tic_ready_o     (tic_ready),
-      .mark_valid_i    (mark_valid),
-      .mark_rd_o       (mark_rd),
-      .mark_beat_i     (mark_beat),
-      .mark_ready_o    (mark_ready),
-      .tic_event_i     (tic_event),
-      .tic_skip_i      (tic_skip),
-      .mark_event_i    (mark_event),
-      .tic_count_i     (tic_count),
-      .tic_skipped_i   (tic_skipped),
-      .mark_count_i    (mark_count),
-      .mark_lost_i     (mark_lost),
-      .acq_start_o     (acq_start),
-      .acq_abort_o     (acq_abort),
-      .acq_cfg_o       (acq_cfg),
-      .acq_status_i    (acq_status),
-      .acq_done_i      (acq_done),
-      .acq_valid_i     (acq_valid),
-      .acq_rd_o        (acq_rd),
-      .acq_beat_i      (acq_beat),
-      .acq_ready_o     (acq_ready),
-      .rx_time_i       (bus.rx_time),
-      .overrun_i       (overrun),
-      .agc_window_o    (agc_window),
-      .hist_band_o     (hist_band),
-      .hist_q_o        (hist_q),
-      .hist_bin_o      (hist_bin),
-      .hist_count_i    (hist_count),
-      .agc_ready_i     (agc_ready),
-      .agc_windows_i   (agc_windows)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .paddr_i             (paddr_i),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .prdata_o            (prdata_o),
+      .pready_o            (pready_o),
+      .pslverr_o           (pslverr_o),
+      .awid_o              (awid_o),
+      .awaddr_o            (awaddr_o),
+      .awlen_o             (awlen_o),
+      .awsize_o            (awsize_o),
+      .awburst_o           (awburst_o),
+      .awlock_o            (awlock_o),
+      .awcache_o           (awcache_o),
+      .awprot_o            (awprot_o),
+      .awvalid_o           (awvalid_o),
+      .awready_i           (awready_i),
+      .wdata_o             (wdata_o),
+      .wstrb_o             (wstrb_o),
+      .wlast_o             (wlast_o),
+      .wvalid_o            (wvalid_o),
+      .wready_i            (wready_i),
+      .bid_i               (bid_i),
+      .bresp_i             (bresp_i),
+      .bvalid_i            (bvalid_i),
+      .bready_o            (bready_o),
+      .irq_o               (irq_o),
+      .reg_o               (unit_reg),
+      .corr_reg_i          (corr_reg),
+      .loop_reg_i          (loop_reg),
+      .meas_reg_i          (meas_reg),
+      .acq_reg_i           (acq_reg),
+      .cmd_valid_o         (cmd_valid),
+      .cmd_op_o            (cmd_op),
+      .cmd_chan_o          (cmd_chan),
+      .open_i              (chan_open),
+      .loop_mode_i         (chan_loop_mode),
+      .pending_i           (chan_pending),
+      .status_sel_o        (status_sel),
+      .status_word_o       (status_word),
+      .status_i            (chan_status),
+      .rec_pending_i       (rec_pending),
+      .rec_sel_o           (rec_sel),
+      .rec_rd_o            (rec_rd),
+      .rec_beat_i          (rec_beat),
+      .rec_take_o          (rec_take),
+      .dump_lost_i         (dump_lost),
+      .loop_cfg_valid_o    (loop_cfg_valid),
+      .loop_cfg_chan_o     (loop_cfg_chan),
+      .loop_cfg_enable_o   (loop_cfg_enable),
+      .loop_status_i       (host_status),
+      .tic_cmd_o           (tic_cmd),
+      .tic_enable_o        (tic_enable),
+      .tic_valid_i         (tic_valid),
+      .tic_meta_i          (tic_meta),
+      .tic_rd_o            (tic_rd),
+      .tic_beat_i          (tic_beat),
+      .tic_ready_o         (tic_ready),
+      .mark_valid_i        (mark_valid),
+      .mark_rd_o           (mark_rd),
+      .mark_beat_i         (mark_beat),
+      .mark_ready_o        (mark_ready),
+      .tic_event_i         (tic_event),
+      .tic_skip_i          (tic_skip),
+      .mark_event_i        (mark_event),
+      .acq_start_o         (acq_start),
+      .acq_abort_o         (acq_abort),
+      .acq_busy_i          (acq_busy),
+      .acq_snapshot_valid_i(acq_snapshot_valid),
+      .acq_done_i          (acq_done),
+      .acq_valid_i         (acq_valid),
+      .acq_rd_o            (acq_rd),
+      .acq_beat_i          (acq_beat),
+      .acq_ready_o         (acq_ready),
+      .rx_time_i           (bus.rx_time),
+      .overrun_i           (overrun),
+      .agc_window_o        (agc_window),
+      .hist_band_o         (hist_band),
+      .hist_q_o            (hist_q),
+      .hist_bin_o          (hist_bin),
+      .hist_count_i        (hist_count),
+      .agc_ready_i         (agc_ready),
+      .agc_windows_i       (agc_windows)
   );
 
   // read channels unused

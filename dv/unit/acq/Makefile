@@ -27,6 +27,7 @@ VERILOG_SOURCES = \
   $(RTL_DIR)/acq/cph_acq_mag.sv \
   $(RTL_DIR)/acq/cph_acq_noncoh.sv \
   $(RTL_DIR)/acq/cph_acq_tracker.sv \
+  $(RTL_DIR)/acq/cph_acq_regs.sv \
   $(RTL_DIR)/acq/cph_acq.sv \
   $(CURDIR)/tb_acq.sv
 

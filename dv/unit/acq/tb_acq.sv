@@ -87,8 +87,10 @@ module tb_acq #(
       .bus_i      (bus_q),
       .start_i    (start_i),
       .abort_i    (abort_i),
-      .cfg_i      (acq_cfg_t'(cfg_i)),
-      .status_o   (status_o),
+      .reg_i      ('0),
+      .reg_rdata_o(),
+      .busy_o     (),
+      .snapshot_valid_o(),
       .done_o     (done_o),
       .rec_valid_o(acq_valid),
       .rec_meta_o (acq_meta),
@@ -96,6 +98,16 @@ module tb_acq #(
       .rec_beat_o (acq_beat),
       .rec_ready_i(rec_ready_i)
   );
+
+  // The search settings go straight in with the start pulse, and the status is read as a whole,
+  // in place of the registers that the host writes and reads.
+  // The force is repeated on every change because a continuous force does not follow inputs that
+  // the simulator interface drives.
+  always @(cfg_i) begin
+    force u_acq.cfg = acq_cfg_t'(cfg_i);
+  end
+
+  assign status_o = u_acq.status;
 
   // Host-side reader. While a record waits, one beat is read every cycle in a scrambled order, so
   // every beat is read more than once and some in the cycle of ready. A returning beat must match

@@ -26,6 +26,7 @@ VERILOG_SOURCES = \
   $(RTL_DIR)/corr/cph_corr_cmd.sv \
   $(RTL_DIR)/corr/cph_corr_mbox.sv \
   $(RTL_DIR)/corr/cph_corr_engine.sv \
+  $(RTL_DIR)/corr/cph_corr_regs.sv \
   $(RTL_DIR)/corr/cph_corr.sv \
   $(CURDIR)/tb_corr.sv
 

@@ -136,15 +136,19 @@ module tb_corr
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .bus_i            (bus_q),
-    .cmd_valid_i      (cmd_valid_i),
-    .cmd_i            (chan_cmd_t'(cmd_i)),
+    .reg_i            ('0),
+    .reg_rdata_o      (),
+    .cmd_valid_i      (1'b0),
+    .cmd_op_i         (ChanNop),
+    .cmd_chan_i       ('0),
     .loop_post_i      (loop_post_t'(post_i)),
     .open_o           (open_o),
     .loop_mode_o      (loop_mode_o),
     .pending_o        (pending_o),
     .gen_o            (gen),
     .status_sel_i     (chan_t'(status_sel_i)),
-    .status_o         (status),
+    .status_word_i    ('0),
+    .status_o         (),
     .rec_pending_o    (rec_pending_o),
     .rec_sel_i        (rec_sel),
     .rec_rd_i         (rec_rd),
@@ -160,6 +164,17 @@ module tb_corr
     .snap_o           (snap),
     .dump_lost_o      (dump_lost_o)
   );
+
+  // Commands go straight to the engines, one a cycle as the tests need them, in place of the
+  // staged registers that the host writes. The status is read as a whole, ahead of its word select.
+  // The force is repeated on every change because a continuous force does not follow inputs that
+  // the simulator interface drives.
+  always @(cmd_valid_i or cmd_i) begin
+    force u_dut.cmd_valid = cmd_valid_i;
+    force u_dut.cmd = chan_cmd_t'(cmd_i);
+  end
+
+  assign status = u_dut.status_valid_q ? u_dut.engine_status[u_dut.status_engine_q] : '0;
 
   assign gen_o            = gen;
   assign loop_dump_slot_o = dump_slot;

@@ -25,6 +25,10 @@ VERILOG_SOURCES = $(RTL_DIR)/pkg/cph_pkg.sv \
                   $(RTL_DIR)/host/cph_host_arb.sv \
                   $(RTL_DIR)/host/cph_host_ring.sv \
                   $(RTL_DIR)/host/cph_host.sv \
+                  $(RTL_DIR)/corr/cph_corr_regs.sv \
+                  $(RTL_DIR)/loop/cph_loop_regs.sv \
+                  $(RTL_DIR)/meas/cph_meas_regs.sv \
+                  $(RTL_DIR)/acq/cph_acq_regs.sv \
                   $(CURDIR)/tb_beat_source.sv \
                   $(CURDIR)/tb_host.sv
 

@@ -92,12 +92,69 @@ module tb_host
 
   localparam int unsigned NumChannels = NumEngines * NumSlots;
 
-  // command stand-in: open and loop mode change at the end of the cycle after the access
-  logic      [NumChannels-1:0] open_q;
-  logic      [NumChannels-1:0] loop_mode_q;
-  chan_cmd_t                   cmd_struct;
+  // unit registers, the same blocks that the engines, loops, measurements and acquisition hold
+  reg_req_t           unit_reg;
+  logic        [31:0] corr_reg;
+  logic        [31:0] loop_reg;
+  logic        [31:0] meas_reg;
+  logic        [31:0] acq_reg;
+  logic               host_cmd_valid;
+  chan_op_e           host_cmd_op;
+  chan_t              host_cmd_chan;
+  logic               loop_enable;
+  chan_cmd_t          cmd_struct;
+  loop_cfg_t          unit_loop_cfg;
+  tic_cfg_t           unit_tic_cfg;
+  acq_cfg_t           unit_acq_cfg;
+  acq_status_t        acq_status_struct;
 
-  assign cmd_struct = chan_cmd_t'(cmd);
+  assign acq_status_struct = acq_status_t'(acq_status);
+
+  cph_corr_regs u_corr_regs (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .reg_i      (unit_reg),
+      .reg_rdata_o(corr_reg),
+      .cmd_valid_i(host_cmd_valid),
+      .cmd_op_i   (host_cmd_op),
+      .cmd_chan_i (host_cmd_chan),
+      .cmd_valid_o(cmd_valid),
+      .cmd_o      (cmd_struct)
+  );
+
+  cph_loop_regs u_loop_regs (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .reg_i      (unit_reg),
+      .reg_rdata_o(loop_reg),
+      .enable_i   (loop_enable),
+      .cfg_o      (unit_loop_cfg)
+  );
+
+  cph_meas_regs u_meas_regs (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .reg_i        (unit_reg),
+      .reg_rdata_o  (meas_reg),
+      .cfg_o        (unit_tic_cfg),
+      .tic_count_i  (tic_count),
+      .tic_skipped_i(tic_skipped),
+      .mark_count_i (mark_count),
+      .mark_lost_i  (mark_lost)
+  );
+
+  cph_acq_regs u_acq_regs (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .reg_i      (unit_reg),
+      .reg_rdata_o(acq_reg),
+      .cfg_o      (unit_acq_cfg),
+      .status_i   (acq_status_struct)
+  );
+
+  // command stand-in: open and loop mode change at the end of the cycle after the access
+  logic [NumChannels-1:0] open_q;
+  logic [NumChannels-1:0] loop_mode_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,12 +179,16 @@ module tb_host
 
   // status stand-in, registered like the engines, with values derived from the channel
   chan_t        status_sel;
+  status_word_t status_word;
+  status_word_t status_word_q;
   chan_status_t status_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_q <= '0;
+      status_q      <= '0;
+      status_word_q <= '0;
     end else begin
+      status_word_q          <= status_word;
       status_q.open          <= status_sel[0];
       status_q.loop_mode     <= status_sel[1];
       status_q.pending       <= status_sel[2];
@@ -297,10 +358,6 @@ module tb_host
   logic unused_meta;
   assign unused_meta = ^{mark_meta, acq_meta};
 
-  chan_cmd_t host_cmd;
-  loop_cfg_t host_loop_cfg;
-  tic_cfg_t  host_tic_cfg;
-  acq_cfg_t  host_acq_cfg;
 
   cph_host #(
       .NumEngines  (NumEngines),
@@ -310,97 +367,99 @@ module tb_host
       .EnableLoops (EnableLoops),
       .AxiAddrWidth(AxiAddrWidth)
   ) u_host (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .paddr_i         (s_apb_paddr),
-      .psel_i          (s_apb_psel),
-      .penable_i       (s_apb_penable),
-      .pwrite_i        (s_apb_pwrite),
-      .pwdata_i        (s_apb_pwdata),
-      .pstrb_i         (s_apb_pstrb),
-      .pprot_i         (s_apb_pprot),
-      .prdata_o        (s_apb_prdata),
-      .pready_o        (s_apb_pready),
-      .pslverr_o       (s_apb_pslverr),
-      .awid_o          (m_axi_awid),
-      .awaddr_o        (m_axi_awaddr),
-      .awlen_o         (m_axi_awlen),
-      .awsize_o        (m_axi_awsize),
-      .awburst_o       (m_axi_awburst),
-      .awlock_o        (m_axi_awlock),
-      .awcache_o       (m_axi_awcache),
-      .awprot_o        (m_axi_awprot),
-      .awvalid_o       (m_axi_awvalid),
-      .awready_i       (m_axi_awready),
-      .wdata_o         (m_axi_wdata),
-      .wstrb_o         (m_axi_wstrb),
-      .wlast_o         (m_axi_wlast),
-      .wvalid_o        (m_axi_wvalid),
-      .wready_i        (m_axi_wready),
-      .bid_i           (m_axi_bid),
-      .bresp_i         (m_axi_bresp),
-      .bvalid_i        (m_axi_bvalid),
-      .bready_o        (m_axi_bready),
-      .irq_o           (irq),
-      .cmd_valid_o     (cmd_valid),
-      .cmd_o           (host_cmd),
-      .open_i          (open_q),
-      .loop_mode_i     (loop_mode_q),
-      .pending_i       ('0),
-      .status_sel_o    (status_sel),
-      .status_i        (status_q),
-      .rec_pending_i   (pending_q),
-      .rec_sel_o       (rec_sel),
-      .rec_rd_o        (dump_rd),
-      .rec_beat_i      (dump_beat),
-      .rec_take_o      (dump_ready),
-      .dump_lost_i     (dump_lost),
-      .loop_cfg_valid_o(loop_cfg_valid),
-      .loop_cfg_chan_o (loop_cfg_chan),
-      .loop_cfg_o      (host_loop_cfg),
-      .loop_status_i   (loop_status_q),
-      .tic_cmd_o       (tic_cmd),
-      .tic_enable_o    (tic_enable),
-      .tic_cfg_o       (host_tic_cfg),
-      .tic_valid_i     (tic_valid),
-      .tic_meta_i      (tic_meta),
-      .tic_rd_o        (tic_rd),
-      .tic_beat_i      (tic_beat),
-      .tic_ready_o     (tic_ready),
-      .mark_valid_i    (mark_valid),
-      .mark_rd_o       (mark_rd),
-      .mark_beat_i     (mark_beat),
-      .mark_ready_o    (mark_ready),
-      .tic_event_i     (tic_event),
-      .tic_skip_i      (tic_skip),
-      .mark_event_i    (mark_event),
-      .tic_count_i     (tic_count),
-      .tic_skipped_i   (tic_skipped),
-      .mark_count_i    (mark_count),
-      .mark_lost_i     (mark_lost),
-      .acq_start_o     (acq_start),
-      .acq_abort_o     (acq_abort),
-      .acq_cfg_o       (host_acq_cfg),
-      .acq_status_i    (acq_status_t'(acq_status)),
-      .acq_done_i      (acq_done),
-      .acq_valid_i     (acq_valid),
-      .acq_rd_o        (acq_rd),
-      .acq_beat_i      (acq_beat),
-      .acq_ready_o     (acq_ready),
-      .rx_time_i       (rx_time),
-      .overrun_i       (overrun),
-      .agc_window_o    (agc_window),
-      .hist_band_o     (hist_band),
-      .hist_q_o        (hist_q),
-      .hist_bin_o      (hist_bin),
-      .hist_count_i    (hist_count_q),
-      .agc_ready_i     (agc_ready),
-      .agc_windows_i   (agc_windows)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .paddr_i             (s_apb_paddr),
+      .psel_i              (s_apb_psel),
+      .penable_i           (s_apb_penable),
+      .pwrite_i            (s_apb_pwrite),
+      .pwdata_i            (s_apb_pwdata),
+      .pstrb_i             (s_apb_pstrb),
+      .pprot_i             (s_apb_pprot),
+      .prdata_o            (s_apb_prdata),
+      .pready_o            (s_apb_pready),
+      .pslverr_o           (s_apb_pslverr),
+      .awid_o              (m_axi_awid),
+      .awaddr_o            (m_axi_awaddr),
+      .awlen_o             (m_axi_awlen),
+      .awsize_o            (m_axi_awsize),
+      .awburst_o           (m_axi_awburst),
+      .awlock_o            (m_axi_awlock),
+      .awcache_o           (m_axi_awcache),
+      .awprot_o            (m_axi_awprot),
+      .awvalid_o           (m_axi_awvalid),
+      .awready_i           (m_axi_awready),
+      .wdata_o             (m_axi_wdata),
+      .wstrb_o             (m_axi_wstrb),
+      .wlast_o             (m_axi_wlast),
+      .wvalid_o            (m_axi_wvalid),
+      .wready_i            (m_axi_wready),
+      .bid_i               (m_axi_bid),
+      .bresp_i             (m_axi_bresp),
+      .bvalid_i            (m_axi_bvalid),
+      .bready_o            (m_axi_bready),
+      .irq_o               (irq),
+      .reg_o               (unit_reg),
+      .corr_reg_i          (corr_reg),
+      .loop_reg_i          (loop_reg),
+      .meas_reg_i          (meas_reg),
+      .acq_reg_i           (acq_reg),
+      .cmd_valid_o         (host_cmd_valid),
+      .cmd_op_o            (host_cmd_op),
+      .cmd_chan_o          (host_cmd_chan),
+      .open_i              (open_q),
+      .loop_mode_i         (loop_mode_q),
+      .pending_i           ('0),
+      .status_sel_o        (status_sel),
+      .status_word_o       (status_word),
+      .status_i            (chan_status_word(status_q, status_word_q)),
+      .rec_pending_i       (pending_q),
+      .rec_sel_o           (rec_sel),
+      .rec_rd_o            (dump_rd),
+      .rec_beat_i          (dump_beat),
+      .rec_take_o          (dump_ready),
+      .dump_lost_i         (dump_lost),
+      .loop_cfg_valid_o    (loop_cfg_valid),
+      .loop_cfg_chan_o     (loop_cfg_chan),
+      .loop_cfg_enable_o   (loop_enable),
+      .loop_status_i       (loop_status_q),
+      .tic_cmd_o           (tic_cmd),
+      .tic_enable_o        (tic_enable),
+      .tic_valid_i         (tic_valid),
+      .tic_meta_i          (tic_meta),
+      .tic_rd_o            (tic_rd),
+      .tic_beat_i          (tic_beat),
+      .tic_ready_o         (tic_ready),
+      .mark_valid_i        (mark_valid),
+      .mark_rd_o           (mark_rd),
+      .mark_beat_i         (mark_beat),
+      .mark_ready_o        (mark_ready),
+      .tic_event_i         (tic_event),
+      .tic_skip_i          (tic_skip),
+      .mark_event_i        (mark_event),
+      .acq_start_o         (acq_start),
+      .acq_abort_o         (acq_abort),
+      .acq_busy_i          (acq_status_struct.busy || acq_status_struct.capturing),
+      .acq_snapshot_valid_i(acq_status_struct.snapshot_valid),
+      .acq_done_i          (acq_done),
+      .acq_valid_i         (acq_valid),
+      .acq_rd_o            (acq_rd),
+      .acq_beat_i          (acq_beat),
+      .acq_ready_o         (acq_ready),
+      .rx_time_i           (rx_time),
+      .overrun_i           (overrun),
+      .agc_window_o        (agc_window),
+      .hist_band_o         (hist_band),
+      .hist_q_o            (hist_q),
+      .hist_bin_o          (hist_bin),
+      .hist_count_i        (hist_count_q),
+      .agc_ready_i         (agc_ready),
+      .agc_windows_i       (agc_windows)
   );
 
-  assign cmd      = host_cmd;
-  assign loop_cfg = host_loop_cfg;
-  assign tic_cfg  = host_tic_cfg;
-  assign acq_cfg  = host_acq_cfg;
+  assign cmd      = cmd_struct;
+  assign loop_cfg = unit_loop_cfg;
+  assign tic_cfg  = unit_tic_cfg;
+  assign acq_cfg  = unit_acq_cfg;
 
 endmodule

@@ -654,11 +654,14 @@ async def test_commands(dut):
     check(TIC_CFG.unpack(env.tic_cmd_log[-1][2]) == dict(period=40000, start=0x12_89ABCDEF, pps_offset=123,
                                                         pps_offset_frac=0x8001, pps_width=50, pps_tics=25),
           "TIC configuration")
+    # the settings stay staged in the measurement unit and only a command takes them
     await env.write(TIC_PERIOD, 1)
-    check(TIC_CFG.unpack(int(dut.tic_cfg.value))["period"] == 40000, "TIC configuration held after the command")
+    check(len(env.tic_cmd_log) == 1 and TIC_CFG.unpack(env.tic_cmd_log[0][2])["period"] == 40000,
+          "TIC configuration of the command unchanged by a later write")
     await command(env, OP_TIC, 0, enable=0)
     await ClockCycles(dut.clk, 2)
     check(len(env.tic_cmd_log) == 2 and env.tic_cmd_log[-1][1] == 0, "TIC stop")
+    check(TIC_CFG.unpack(env.tic_cmd_log[-1][2])["period"] == 1, "TIC configuration of the next command")
     check(int(dut.tic_enable.value) == 0, "TIC enable level")
 
     # ACQ

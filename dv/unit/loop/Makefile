@@ -31,6 +31,7 @@ VERILOG_SOURCES = \
 	$(RTL_DIR)/loop/cph_loop_seq.sv \
 	$(RTL_DIR)/loop/cph_loop_filter.sv \
 	$(RTL_DIR)/loop/cph_loop_core.sv \
+	$(RTL_DIR)/loop/cph_loop_regs.sv \
 	$(RTL_DIR)/loop/cph_loop.sv \
 	$(CURDIR)/tb_loop.sv
 

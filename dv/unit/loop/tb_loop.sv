@@ -112,11 +112,19 @@ module tb_loop;
     .gen_i(gen),
     .cfg_valid_i(cfg_valid),
     .cfg_chan_i(cfg_chan),
-    .cfg_i(cfg),
+    .cfg_enable_i(cfg.ctrl[0]),
+    .reg_i('0),
+    .reg_rdata_o(),
     .post_o(post),
     .status_sel_i(status_sel),
     .status_o(status_read)
   );
+
+  // Configurations go straight to the loop in the cycle of their command, in place of the staged
+  // registers that the host writes, because the hooks below configure in any cycle.
+  always @(cfg) begin
+    force dut.cfg = cfg;
+  end
 
   // The status seen by the checks is a copy swept through both read ports, half the channels
   // apart, so every entry is at most NumChannels / 2 + 1 cycles old.

@@ -21,9 +21,11 @@ VERILOG_SOURCES = \
   $(RTL_DIR)/meas/cph_meas_sched.sv \
   $(RTL_DIR)/meas/cph_meas_set.sv \
   $(RTL_DIR)/meas/cph_meas_mark.sv \
-  $(RTL_DIR)/meas/cph_meas.sv
+  $(RTL_DIR)/meas/cph_meas_regs.sv \
+  $(RTL_DIR)/meas/cph_meas.sv \
+  $(CURDIR)/tb_meas.sv
 
-COCOTB_TOPLEVEL = cph_meas
+COCOTB_TOPLEVEL = tb_meas
 COCOTB_TEST_MODULES = test_meas
 EXTRA_ARGS += --assert -Wno-fatal +incdir+$(RTL_DIR)/common
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+1
