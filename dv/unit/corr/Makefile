@@ -30,6 +30,7 @@ VERILOG_SOURCES = \
   $(RTL_DIR)/corr/cph_corr_accum.sv \
   $(RTL_DIR)/corr/cph_corr_status.sv \
   $(RTL_DIR)/corr/cph_corr_engine.sv \
+  $(RTL_DIR)/corr/cph_corr_regs.sv \
   $(RTL_DIR)/corr/cph_corr.sv \
   $(CURDIR)/tb_corr.sv
 
