@@ -127,17 +127,37 @@ Each band keeps a 28-bit signed DC estimate ``D`` per component with 16 fraction
    D_next = D + (((x << 16) - D) >>> dc_shift)
 
 With DC removal off, ``xd = x`` and ``D`` is held at zero. ``dc_shift`` is used clamped to 8 to 24.
+With the blanker on, ``D`` also holds in every frame in which the blanker's post counter ``p_e``
+(below), as the previous frame left it, is above zero. The clipped body of a strong pulse carries a
+DC term of its own that would otherwise move ``D`` by several LSB.
 An input component is clipped when it equals -2048 or 2047. The input statistics count samples with
 either component clipped and sum ``xd_i^2 + xd_q^2``.
 
 Pulse blanker
 -------------
 
-The entry stage forms the envelope of ``xd``:
+The entry stage compares the envelope of ``xd``, or of its prediction error once section 0 of the band
+is engaged. The prediction error removes the interferer that section 0 has taken, so a pulse on top
+of a strong CW is measured against the noise and not against the CW. A predictor ``q`` (2 x 24 signed,
+11 fractional bits, cleared by reset) runs the recursion of section 0 on the blanker's own input,
+with ``z18`` and ``m`` of section 0 as the previous frame left them:
 
 .. code-block:: text
 
-   e = max(|xd_i|, |xd_q|) + (min(|xd_i|, |xd_q|) >> 1)        (12-bit unsigned)
+   x3   = xd << 3                                  (16-bit, 3 fractional bits)
+   q16  = sat(rnd(q, 8), 16)
+   p    = z18 * q16
+   pred = sat(rnd(p, 16), 16)
+   w    = sat(x3 - pred, 16)
+   e    = en0 ? min(rnd(env(w), 3), 4095)
+              : max(|xd_i|, |xd_q|) + (min(|xd_i|, |xd_q|) >> 1)      (12-bit unsigned)
+   u    = hit ? pred : x3
+   q    = sat(rnd(p, 8) + (((u << 8) - rnd(p, 8)) >>> m), 24)
+
+``en0`` is the ``en`` of section 0 as the previous frame left it, and 0 while section 0 is disabled.
+``env`` is the 16-bit envelope of the notch sections. The predictor runs whenever the blanker is on, so
+it is ready when section 0 engages. A hit feeds it its own prediction, as a blanked sample does in a
+section, so a pulse does not disturb it.
 
 The noise floor ``F`` is 20-bit unsigned with 8 fractional bits and resets to full scale
 (``0xFFF00``). A sample is over threshold when
@@ -146,6 +166,11 @@ The noise floor ``F`` is 20-bit unsigned with 8 fractional bits and resets to fu
 
    adaptive mode:  (e << 12) > F * factor        (factor: 8-bit unsigned, 4 fractional bits)
    fixed mode:     e > fixed_threshold            (12-bit)
+
+In adaptive mode ``over`` is set only when the sample before was over threshold too (a 1-bit flag,
+cleared by reset), so ``factor`` can sit close to the noise without isolated noise peaks blanking.
+A pulse edge is over threshold on consecutive samples, and its first sample over threshold is still
+covered by ``pre``. In fixed mode ``over`` is the comparison of the sample alone.
 
 The raw flag is ``raw = over | (clip_blank & clipped)``. A run counter ``r`` (16-bit) bounds
 continuous blanking:
@@ -172,9 +197,18 @@ hit. An entry-side counter ``p_e`` (8-bit) gives the extension:
 
 In fixed mode the floor holds. ``floor_shift`` is 0 to 15.
 
-Pulses are counted at entry with a hold-off counter ``h`` (6-bit). A hit with ``h`` = 0 starts a
-pulse and is counted. ``h`` becomes 32 on a hit and counts down to zero otherwise. Two hit runs are
-one pulse unless at least 32 samples without a hit lie between them.
+Pulses are counted at entry with a hold-off counter ``h`` (6-bit) on strong hits. A hit is strong
+when it is clipped with ``clip_blank`` set, or when its envelope is over twice the threshold:
+
+.. code-block:: text
+
+   adaptive mode:  (e << 11) > F * factor
+   fixed mode:     e > (fixed_threshold << 1)
+
+A strong hit with ``h`` = 0 starts a pulse and is counted. ``h`` becomes 32 on a strong hit and
+counts down to zero otherwise. Two runs of strong hits are one pulse unless at least 32 samples
+without one lie between them. Counting on twice the threshold keeps the count off the slow edges of a
+weak pulse, where noise splits the hits, and keeps the runs of two close strong pulses apart.
 
 The entry stage writes ``xd`` and ``hit`` into a look-ahead line. The decision stage handles sample
 ``m`` = ``f - 10`` with the hits of ``m`` to ``m + pre``, all of them written in earlier frames, and a
@@ -189,8 +223,9 @@ So a hit at ``j`` blanks samples ``j - pre`` to ``j + post``. ``pre`` is used cl
 ``post`` is 0 to 255. The decision stage counts blanked samples. The sample value passes unchanged
 and the blank flag travels with it. The block output of a blanked sample is zero.
 
-With the blanker off, ``hit`` is 0 and ``F``, ``r``, ``p_e`` and ``h`` hold their values. Hits already
-in the look-ahead line and the post counter still drain through the decision stage.
+With the blanker off, ``hit`` is 0 and ``F``, ``r``, ``p_e``, ``h``, ``q`` and the over-threshold flag
+hold their values. Hits already in the look-ahead line and the post counter still drain through the
+decision stage.
 
 Notch cascade
 -------------
@@ -401,7 +436,7 @@ A commit keeps all state, with these exceptions, each applied before the frame p
    * - DC removal turned on or off
      - ``D`` cleared
    * - blanker turned on
-     - ``F`` set to full scale, ``r``, ``p_e`` and ``h`` cleared
+     - ``F`` set to full scale, ``r``, ``p_e``, ``h``, ``q`` and the over-threshold flag cleared
    * - a notch section enable changed
      - that section's state cleared (``z0`` = 0, disengaged, ``dwell`` = 0)
    * - gain loop turned on
@@ -511,11 +546,11 @@ Band ``n`` (0 for L1, 1 for L2, 2 for L5) has its configuration at ``0x100 + 0x4
    * - +0x08
      - ``BLANK_THRESHOLD``
      - RW staged
-     - [7:0] ``factor`` (0x50), [19:8] ``fixed_threshold`` (2000), [27:24] ``floor_shift`` (8)
+     - [7:0] ``factor`` (0x38), [19:8] ``fixed_threshold`` (2000), [27:24] ``floor_shift`` (8)
    * - +0x0C
      - ``BLANK_EXTEND``
      - RW staged
-     - [3:0] ``pre`` (2), [15:8] ``post`` (8), [31:16] ``max_run`` (1024)
+     - [3:0] ``pre`` (8), [15:8] ``post`` (40), [31:16] ``max_run`` (1024)
    * - +0x10
      - ``NOTCH``
      - RW staged
@@ -623,7 +658,8 @@ Units
      - ADC port registers, strobe check, frame pulse and frame index, DC removal, input power and clip
        counts
    * - ``cph_aj_blank``
-     - envelope, floor, thresholds, run bound, pulse count, look-ahead line and post extension
+     - predictor, envelope, floor, thresholds, run bound, pulse count, look-ahead line and post
+       extension
    * - ``cph_aj_notch``
      - the nine sections on one datapath, section state, engage and release, events
    * - ``cph_aj_quant``
@@ -640,9 +676,11 @@ cycle ``a + 2``. A sample port between units is a register that changes once per
 frame, between cycles ``a + 2`` and ``a + 9``, and its consumer takes it at ``a + 2`` of the next
 frame. The notch output is the exception: section 2 writes back as late as ``a + 18``, so
 ``cph_aj_notch`` presents the section 2 output that the gain stage needs in frame ``f`` (sample
-``f - 15``, processed in frame ``f - 2``) stable from ``a + 2``. Each unit's window statistics change
-only while it processes a window's last frame, and settle before cycle ``a + 24``, where the register
-block latches them.
+``f - 15``, processed in frame ``f - 2``) stable from ``a + 2``. The blanker entry of frame ``f``
+reads ``z18`` and ``en`` of section 0 of its band as written back in frame ``f - 1``, and
+``cph_aj_in`` reads whether ``p_e`` is above zero as the entry left it in frame ``f - 1``. Each unit's
+window statistics change only while it processes a window's last frame, and settle before cycle
+``a + 24``, where the register block latches them.
 
 Targets
 -------

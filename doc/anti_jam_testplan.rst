@@ -98,6 +98,18 @@ depend on its own code paths.
        ``max_run`` - 1 hits and sets ``CONTINUOUS``, the re-seeded floor ends an adaptive run, and hit
        runs 31 and 32 samples apart make one and two pulses
      - Pulse blanker
+   * - ``test_adaptive_hit_needs_two_samples_over``, ``test_pulse_counted_over_twice_the_threshold``,
+       ``test_dc_holds_while_the_post_counter_runs``
+     - in adaptive mode a single sample over the threshold is no hit and the second of two is, a run
+       between one and two times the fixed threshold blanks but counts no pulse, and ``D`` holds while
+       ``p_e`` is above zero with the blanker on and only then
+     - Pulse blanker, DC removal
+   * - ``test_pulse_on_an_engaged_cw_is_blanked_against_the_noise``,
+       ``test_pulse_on_a_cw_without_section_0_is_measured_against_the_cw``
+     - at the reset settings a 150 LSB burst of 100 samples on a CW at J/N 40 dB, after section 0 has
+       engaged, blanks exactly its hits widened by ``pre`` and ``post`` and counts one pulse, with no
+       blanking on the CW alone; with section 0 disabled the same burst is not blanked
+     - Pulse blanker
    * - ``test_section_first_samples_by_hand``, ``test_section_step_on_its_regressor_by_hand``,
        ``test_zero_bound_by_hand``
      - the zero, predictor, rounded predictor and prediction error of a section by hand at ``m`` = 6

@@ -112,7 +112,7 @@
 #define CPH_AJ_FLOOR_SHIFT_OF(v)    (((v) >> 24) & 0xFu)
 #define CPH_AJ_BLANK_THRESHOLD_VALUE(factor, fixed, floor_shift) \
   (((factor) & 0xFFu) | (((fixed) & 0xFFFu) << 8) | (((floor_shift) & 0xFu) << 24))
-#define CPH_AJ_BLANK_THRESHOLD_RESET CPH_AJ_BLANK_THRESHOLD_VALUE(0x50u, 2000u, 8u)
+#define CPH_AJ_BLANK_THRESHOLD_RESET CPH_AJ_BLANK_THRESHOLD_VALUE(0x38u, 2000u, 8u)
 
 /* BLANK_EXTEND: pre used clamped to 0..8, max_run to 2..65535 */
 #define CPH_AJ_PRE_OF(v)            ((v) & 0xFu)
@@ -120,7 +120,7 @@
 #define CPH_AJ_MAX_RUN_OF(v)        (((v) >> 16) & 0xFFFFu)
 #define CPH_AJ_BLANK_EXTEND_VALUE(pre, post, max_run) \
   (((pre) & 0xFu) | (((post) & 0xFFu) << 8) | (((max_run) & 0xFFFFu) << 16))
-#define CPH_AJ_BLANK_EXTEND_RESET   CPH_AJ_BLANK_EXTEND_VALUE(2u, 8u, 1024u)
+#define CPH_AJ_BLANK_EXTEND_RESET   CPH_AJ_BLANK_EXTEND_VALUE(8u, 40u, 1024u)
 
 /* NOTCH: m used clamped to 1..12, mu_shift to 1..15 */
 #define CPH_AJ_POLE_SHIFT_OF(v)     ((v) & 0xFu)

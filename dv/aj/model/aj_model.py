@@ -63,11 +63,11 @@ BAND_FIELDS = {
     "notch_en": (0x00, 4, 3, 7),
     "gain_loop": (0x00, 7, 1, 1),
     "dc_shift": (0x04, 0, 5, 16),
-    "factor": (0x08, 0, 8, 0x50),
+    "factor": (0x08, 0, 8, 0x38),
     "fixed_threshold": (0x08, 8, 12, 2000),
     "floor_shift": (0x08, 24, 4, 8),
-    "pre": (0x0C, 0, 4, 2),
-    "post": (0x0C, 8, 8, 8),
+    "pre": (0x0C, 0, 4, 8),
+    "post": (0x0C, 8, 8, 40),
     "max_run": (0x0C, 16, 16, 1024),
     "m": (0x10, 0, 4, 6),
     "mu_shift": (0x10, 8, 4, 10),
@@ -240,6 +240,9 @@ class Band:
         self.run = 0
         self.post_entry = 0
         self.holdoff = 0
+        self.over_last = 0
+        self.pred_i = 0
+        self.pred_q = 0
         # blanker decision
         self.post_decision = 0
         # gain
@@ -272,7 +275,8 @@ class Band:
             self.dc_i = self.dc_q = 0
         if new.blank_en and not old.blank_en:
             self.floor = FLOOR_FULL_SCALE
-            self.run = self.post_entry = self.holdoff = 0
+            self.run = self.post_entry = self.holdoff = self.over_last = 0
+            self.pred_i = self.pred_q = 0
         for k in range(NUM_SECTIONS):
             if (old.notch_en ^ new.notch_en) >> k & 1:
                 self.sections[k].clear()
@@ -291,12 +295,15 @@ class Band:
         d_i, d_q = self.dc_i, self.dc_q
         shift = clamp(cfg.dc_shift, 8, 24)
         dc_en = cfg.dc_en
+        # the blanker's post counter as its entry stage left it in the previous frame
+        hold = cfg.blank_en and self.post_entry > 0
         for a, b in zip(xi, xq):
             if dc_en:
                 ri = sat(a - ((d_i + 32768) >> 16), 12)
                 rq = sat(b - ((d_q + 32768) >> 16), 12)
-                d_i += ((a << 16) - d_i) >> shift
-                d_q += ((b << 16) - d_q) >> shift
+                if not hold:
+                    d_i += ((a << 16) - d_i) >> shift
+                    d_q += ((b << 16) - d_q) >> shift
             else:
                 ri, rq = a, b
             clip = a == -2048 or a == 2047 or b == -2048 or b == 2047
@@ -315,6 +322,7 @@ class Band:
                 out.append((xi, xq, 0))
             return out
         floor, run, post_e, holdoff = self.floor, self.run, self.post_entry, self.holdoff
+        over_last, pred_i, pred_q = self.over_last, self.pred_i, self.pred_q
         fixed = cfg.fixed_mode
         factor = cfg.factor
         fixed_threshold = cfg.fixed_threshold
@@ -322,13 +330,36 @@ class Band:
         max_run = clamp(cfg.max_run, 2, 65535)
         post = cfg.post
         floor_shift = cfg.floor_shift
+        m = clamp(cfg.m, 1, 12)
+
+        # section 0 as the previous frame left it
+        first = self.sections[0]
+        ci, cq = z18(first.zi), z18(first.zq)
+        cancel = first.en and cfg.notch_en & 1
         pulses = 0
         for j, (xi, xq, clip) in enumerate(samples):
-            e = env(xi, xq)
-            if fixed:
-                over = e > fixed_threshold
+            # prediction error against the first section's zero
+            si = sat(rnd(pred_i, 8), 16)
+            sq = sat(rnd(pred_q, 8), 16)
+            pi = ci * si - cq * sq
+            pq = ci * sq + cq * si
+            predi = sat(rnd(pi, 16), 16)
+            predq = sat(rnd(pq, 16), 16)
+            x3i, x3q = xi << 3, xq << 3
+            if cancel:
+                e = min(rnd(env(sat(x3i - predi, 16), sat(x3q - predq, 16)), 3), 4095)
             else:
-                over = (e << 12) > floor * factor
+                e = env(xi, xq)
+
+            if fixed:
+                over_now = e > fixed_threshold
+                strong = e > fixed_threshold << 1
+            else:
+                over_now = (e << 12) > floor * factor
+                strong = (e << 11) > floor * factor
+            # adaptive mode needs two samples in a row over the threshold
+            over = over_now if fixed else over_now and over_last
+            over_last = over_now
             raw = over or (clip_blank and clip)
             if raw:
                 run_next = run + 1 if run + 1 < max_run else max_run
@@ -343,15 +374,22 @@ class Band:
                 continuous.append(frame0 + j)
             elif not fixed and not frozen:
                 floor += ((e << 8) - floor) >> floor_shift
-            if hit:
+            if hit and (strong or (clip_blank and clip)):
                 if holdoff == 0:
                     pulses += 1
                 holdoff = PULSE_HOLDOFF
             elif holdoff:
                 holdoff -= 1
             run = run_next
+
+            # the predictor takes its own prediction in place of a hit
+            ui, uq = (predi, predq) if hit else (x3i, x3q)
+            ri, rq = rnd(pi, 8), rnd(pq, 8)
+            pred_i = sat(ri + (((ui << 8) - ri) >> m), 24)
+            pred_q = sat(rq + (((uq << 8) - rq) >> m), 24)
             out.append((xi, xq, 1 if hit else 0))
         self.floor, self.run, self.post_entry, self.holdoff = floor, run, post_e, holdoff
+        self.over_last, self.pred_i, self.pred_q = over_last, pred_i, pred_q
         self.acc.pulses += pulses
         return out
 
@@ -533,14 +571,30 @@ class Band:
 
     def run_chunk(self, xi, xq, cfg, frame0, events, event_count, continuous):
         count = len(xi)
-        fed = self.line_entry + self.stage_input(xi, xq, cfg)
-        self.line_entry = fed[count:]
-        fed = self.line_decision + self.stage_entry(fed[:count], cfg, frame0, continuous)
-        self.line_decision = fed[count:]
-        fed = self.stage_decision(fed, count, cfg)
-        engaged = []
-        prev_en = [1] * count
-        for k in range(NUM_SECTIONS):
+
+        # The input stage reads the blanker's post counter and the entry stage reads section 0, each as
+        # the previous frame left it, so these stages step one frame at a time.
+        fed = []
+        first_en = []
+        prev_en = []
+        for j in range(count):
+            line = self.line_entry + self.stage_input(xi[j:j + 1], xq[j:j + 1], cfg)
+            self.line_entry = line[1:]
+            line = self.line_decision + self.stage_entry(line[:1], cfg, frame0 + j, continuous)
+            self.line_decision = line[1:]
+            line = self.line_notch[0] + self.stage_decision(line, 1, cfg)
+            self.line_notch[0] = line[1:]
+            held = self.sections[0].en
+            out, en = self.stage_notch(0, line[:1], cfg, frame0 + j, events, event_count, [1])
+            fed += out
+            first_en += en
+
+            # a new en applies from the next sample, and a disabled section passes 1
+            prev_en.append(held if cfg.notch_en & 1 else 1)
+        engaged = [first_en]
+
+        # the later sections and the gain stage take the chunk at once
+        for k in range(1, NUM_SECTIONS):
             fed = self.line_notch[k] + fed
             self.line_notch[k] = fed[count:]
             prev_en = self.line_prev_en[k] + prev_en
@@ -548,8 +602,6 @@ class Band:
             held = self.sections[k].en
             fed, en = self.stage_notch(k, fed[:count], cfg, frame0, events, event_count, prev_en[:count])
             engaged.append(en)
-
-            # a new en applies from the next sample, and a disabled section passes 1
             if cfg.notch_en >> k & 1:
                 prev_en = ([held] + en)[:count]
             else:

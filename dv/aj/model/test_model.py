@@ -202,18 +202,92 @@ def test_adaptive_floor_reseeded_ends_a_steady_run():
     samples[1500:] = 1200
     result = model.run(*band0(samples))
     blanked = blank_positions(result)
-    assert blanked.tolist() == list(range(1500, 1500 + 99))
+    # the first hit is the second sample over the threshold
+    assert blanked.tolist() == list(range(1501, 1501 + 99))
     assert model.bands[0].floor == 1200 << 8 or abs(model.bands[0].floor - (1200 << 8)) < 256
 
 
 @pytest.mark.parametrize("gap,pulses", [(31, 1), (32, 2)])
 def test_pulse_holdoff(gap, pulses):
-    model = block(gain=200, blank_en=1, fixed_mode=1, fixed_threshold=1000)
+    model = block(gain=200, blank_en=1, fixed_mode=1, fixed_threshold=700)
     model.write(am.GLOBAL_REGS["STATS_WINDOW"][0], 8)
     samples = np.full(256, 300)
     samples[[40, 41, 42 + gap, 43 + gap]] = 1500
     result = model.run(*band0(samples))
     assert result.stats[0].bands[0].pulses == pulses
+
+
+def test_adaptive_hit_needs_two_samples_over():
+    model = block(gain=200, blank_en=1, factor=0x50, floor_shift=4, pre=0, post=0)
+    samples = np.full(1200, 40)
+    samples[600] = 1000
+    samples[[900, 901]] = 1000
+    result = model.run(*band0(samples))
+    assert blank_positions(result).tolist() == [901]
+
+
+@pytest.mark.parametrize("level,pulses", [(1300, 0), (1500, 1)])
+def test_pulse_counted_over_twice_the_threshold(level, pulses):
+    model = block(gain=200, blank_en=1, fixed_mode=1, fixed_threshold=700, pre=0, post=0)
+    model.write(am.GLOBAL_REGS["STATS_WINDOW"][0], 8)
+    samples = np.full(256, 300)
+    samples[40:50] = level
+    result = model.run(*band0(samples))
+    assert result.stats[0].bands[0].blanked == 10
+    assert result.stats[0].bands[0].pulses == pulses
+
+
+def test_dc_holds_while_the_post_counter_runs():
+    on = am.BandConfig.from_words(am.band_words(dc_shift=8, blank_en=1))
+    off = am.BandConfig.from_words(am.band_words(dc_shift=8, blank_en=0))
+    band = am.Band(0)
+    band.post_entry = 5
+    assert [s[0] for s in band.stage_input([100, 100], [0, 0], on)] == [100, 100]
+    assert band.dc_i == 0
+    band.post_entry = 0
+    band.stage_input([100], [0], on)
+    assert band.dc_i == (100 << 16) >> 8
+
+    # with the blanker off a stale post counter holds nothing
+    band.post_entry = 5
+    band.stage_input([100], [0], off)
+    assert band.dc_i == 2 * ((100 << 16) >> 8) - (((100 << 16) >> 8) >> 8)
+
+
+@lru_cache(maxsize=None)
+def pulse_on_cw(notch_en):
+    """A CW at J/N 40 dB, with and without a 100-sample burst at 150 LSB on top, at the reset settings."""
+    count = 16000
+    n = np.arange(count)
+    burst = np.where((n >= 14000) & (n < 14100), 150 * np.exp(-2j * np.pi * 0.45e6 / sig.SAMPLE_RATE * n), 0)
+    cw = sig.cw(count, 40, 2e6, RESET_SIGMA, phase=1.0) + sig.thermal_noise(count, RESET_SIGMA, seed=34)
+    runs = []
+    for signal in (cw, cw + burst):
+        model = Block(bands=(0,))
+        model.configure(0, notch_en=notch_en)
+        model.commit(1)
+        model.write(am.GLOBAL_REGS["STATS_WINDOW"][0], 8)
+        runs.append(model.run(*complex_band0(signal)))
+    return runs
+
+
+def window_counts(result, first_frame):
+    late = [s.bands[0] for s in result.stats if s.frame >= first_frame]
+    return sum(b.blanked for b in late), sum(b.pulses for b in late)
+
+
+def test_pulse_on_an_engaged_cw_is_blanked_against_the_noise():
+    quiet, pulsed = pulse_on_cw(7)
+    assert (pulsed.engaged[10000:, 0] & 1).all()
+    assert window_counts(quiet, 10000) == (0, 0)
+
+    # hits from the second burst sample (14001) to its last (14099), widened by pre 8 and post 40
+    assert window_counts(pulsed, 10000) == (14099 + 40 - (14001 - 8) + 1, 1)
+
+
+def test_pulse_on_a_cw_without_section_0_is_measured_against_the_cw():
+    _, pulsed = pulse_on_cw(6)
+    assert window_counts(pulsed, 10000) == (0, 0)
 
 
 # notch
@@ -595,8 +669,8 @@ def test_register_resets_and_errors():
     model = Block()
     assert model.read(0x000) == (0xC9A7010F, False)
     assert model.read(0x100) == (0xFB, False)
-    assert model.read(0x108) == (0x0807D050, False)
-    assert model.read(0x10C) == (0x04000802, False)
+    assert model.read(0x108) == (0x0807D038, False)
+    assert model.read(0x10C) == (0x04002808, False)
     assert model.read(0x110) == (0x2030AA06, False)
     assert model.read(0x11C) == (0x294A, False)
     assert model.read(0x160) == (160 << 8, False)

@@ -9,6 +9,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import aj_model as am  # noqa: E402
 
+PAD = am.NOTCH_LAG
+
 # The long C/N0-loss runs need tens of millions of samples, which the reference model takes minutes
 # to process. This is a compiled copy of one band of aj_model.Block for one configuration held from
 # frame 0. Every case checks it against aj_model.Block on a stretch, so it is never the reference.
@@ -40,84 +42,190 @@ def _leading_one(x):
 
 
 @njit(cache=True)
-def _input(adc_i, adc_q, dc_en, shift):
-    count = adc_i.size
-    out_i = np.zeros(count, np.int64)
-    out_q = np.zeros(count, np.int64)
-    clip = np.zeros(count, np.bool_)
-    d_i = np.int64(0)
-    d_q = np.int64(0)
-    for n in range(count):
-        a = np.int64(adc_i[n])
-        b = np.int64(adc_q[n])
-        if dc_en:
-            out_i[n] = _sat(a - ((d_i + 32768) >> 16), 2047)
-            out_q[n] = _sat(b - ((d_q + 32768) >> 16), 2047)
-            d_i += ((a << 16) - d_i) >> shift
-            d_q += ((b << 16) - d_q) >> shift
-        else:
-            out_i[n] = a
-            out_q[n] = b
-        clip[n] = a == -2048 or a == 2047 or b == -2048 or b == 2047
-    return out_i, out_q, clip
+def _section_step(state, xi, xq, b, m, mu, pow_shift, engage_ratio, release_ratio, min_dwell, limit):
+    zi, zq, ti, tq, t2i, t2q, v1i, v1q, ain, aout, en, dwell = state
+    ci = _sat((zi + 128) >> 8, 131071)
+    cq = _sat((zq + 128) >> 8, 131071)
+    si = _sat((ti + 128) >> 8, 32767)
+    sq = _sat((tq + 128) >> 8, 32767)
+    pi = ci * si - cq * sq
+    pq = ci * sq + cq * si
+    predi = _sat((pi + 32768) >> 16, 32767)
+    predq = _sat((pq + 32768) >> 16, 32767)
+    if b:
+        ui = predi
+        uq = predq
+    else:
+        ui = xi
+        uq = xq
+    vi = _sat(ui - predi, 32767)
+    vq = _sat(uq - predq, 32767)
+    ri = (pi + 128) >> 8
+    rq = (pq + 128) >> 8
+    next_i = _sat(ri + (((ui << 8) - ri) >> m), 8388607)
+    next_q = _sat(rq + (((uq << 8) - rq) >> m), 8388607)
+    if not b:
+        gi = v1i * t2i + v1q * t2q
+        gq = v1q * t2i - v1i * t2q
+        e = max(np.int64(_env(t2i, t2q)), np.int64(_env(v1i, v1q)) >> 2)
+        s = 2 * (_leading_one(e) if e else 0) + mu
+        half = np.int64(1) << (s - 1)
+        di = _sat(((gi << 24) + half) >> s, 33554431)
+        dq = _sat(((gq << 24) + half) >> s, 33554431)
+        if ci * ci + cq * cq > limit:
+            di -= zi >> 10
+            dq -= zq >> 10
+        zi = _sat(zi + di, 33554431)
+        zq = _sat(zq + dq, 33554431)
+        ain += ((np.int64(_env(ui, uq)) << 12) - ain) >> pow_shift
+        aout += ((np.int64(_env(vi, vq)) << 12) - aout) >> pow_shift
+        if dwell >= min_dwell and not en and (ain << 4) > aout * engage_ratio:
+            en = 1
+            dwell = 0
+        elif dwell >= min_dwell and en and (ain << 4) < aout * release_ratio:
+            en = 0
+            dwell = 0
+        elif dwell < 65535:
+            dwell += 1
+    state[0] = zi
+    state[1] = zq
+    state[2] = next_i
+    state[3] = next_q
+    state[4] = si
+    state[5] = sq
+    state[6] = vi
+    state[7] = vq
+    state[8] = ain
+    state[9] = aout
+    state[10] = en
+    state[11] = dwell
 
 
 @njit(cache=True)
-def _entry(xi, xq, clip, fixed, factor, fixed_threshold, clip_blank, max_run, post, floor_shift):
-    count = xi.size
-    hit = np.zeros(count, np.bool_)
+def _front(adc_i, adc_q, dc_en, dc_shift, blank_en, fixed, factor, fixed_threshold, clip_blank, max_run, post,
+           floor_shift, pre, notch0, m, mu, pow_shift, engage_ratio, release_ratio, min_dwell):
+    # Input, blanker and section 0 frame by frame, because the input reads the post counter and the
+    # entry reads section 0 as the previous frame left them. Arrays are by sample, led by PAD reset
+    # samples: in frame f the input takes sample f, the entry f - 1, the decision f - 10 and section 0
+    # f - 11, which are indices f + 11, f + 10, f + 1 and f.
+    count = adc_i.size
+    xi = np.zeros(count, np.int64)
+    xq = np.zeros(count, np.int64)
+    clip = np.zeros(count, np.bool_)
+    hit = np.zeros(count + am.MAX_PRE + 1, np.bool_)
     started = np.zeros(count, np.bool_)
     reseeded = np.zeros(count, np.bool_)
     floors = np.zeros(count, np.int64)
+    blank = np.zeros(count, np.bool_)
+    state = np.zeros(12, np.int64)
+    limit = (np.int64(1) << 32) + (np.int64(1) << (30 - m))
+    d_i = np.int64(0)
+    d_q = np.int64(0)
     floor = np.int64(am.FLOOR_FULL_SCALE)
     run = np.int64(0)
     post_e = np.int64(0)
     holdoff = np.int64(0)
-    for n in range(count):
-        e = np.int64(_env(xi[n], xq[n]))
-        floors[n] = floor
-        if fixed:
-            over = e > fixed_threshold
-        else:
-            over = (e << 12) > floor * factor
-        raw = over or (clip_blank and clip[n])
-        if raw:
-            run_next = run + 1 if run + 1 < max_run else max_run
-        else:
-            run_next = 0
-        h = raw and run_next < max_run
-        reseed = raw and run == max_run - 1
-        frozen = h or post_e > 0
-        post_e = post if h else (post_e - 1 if post_e > 0 else 0)
-        if reseed:
-            floor = e << 8
-            reseeded[n] = True
-        elif not fixed and not frozen:
-            floor += ((e << 8) - floor) >> floor_shift
-        if h:
-            if holdoff == 0:
-                started[n] = True
-            holdoff = am.PULSE_HOLDOFF
-        elif holdoff:
-            holdoff -= 1
-        run = run_next
-        hit[n] = h
-    return hit, started, reseeded, floors
+    over_last = False
+    pred_i = np.int64(0)
+    pred_q = np.int64(0)
+    p_d = np.int64(0)
+    for f in range(count):
+        zi = state[0]
+        zq = state[1]
+        cancel = notch0 and state[10] != 0
 
+        # input
+        n = f + PAD
+        if n < count:
+            a = adc_i[n]
+            b = adc_q[n]
+            if dc_en:
+                xi[n] = _sat(a - ((d_i + 32768) >> 16), 2047)
+                xq[n] = _sat(b - ((d_q + 32768) >> 16), 2047)
+                if not (blank_en and post_e > 0):
+                    d_i += ((a << 16) - d_i) >> dc_shift
+                    d_q += ((b << 16) - d_q) >> dc_shift
+            else:
+                xi[n] = a
+                xq[n] = b
+            clip[n] = a == -2048 or a == 2047 or b == -2048 or b == 2047
 
-@njit(cache=True)
-def _decision(hit, pre, post, count):
-    # hit holds the stage's own stream, padded past count for the look-ahead
-    blank = np.zeros(count, np.bool_)
-    p_d = 0
-    for n in range(count):
-        b = p_d > 0
-        for j in range(n, n + pre + 1):
-            if hit[j]:
-                b = True
-        blank[n] = b
-        p_d = post if hit[n] else (p_d - 1 if p_d > 0 else 0)
-    return blank
+        # blanker entry
+        n = f + PAD - 1
+        if blank_en and n < count:
+            ci = _sat((zi + 128) >> 8, 131071)
+            cq = _sat((zq + 128) >> 8, 131071)
+            si = _sat((pred_i + 128) >> 8, 32767)
+            sq = _sat((pred_q + 128) >> 8, 32767)
+            pi = ci * si - cq * sq
+            pq = ci * sq + cq * si
+            predi = _sat((pi + 32768) >> 16, 32767)
+            predq = _sat((pq + 32768) >> 16, 32767)
+            x3i = xi[n] << 3
+            x3q = xq[n] << 3
+            if cancel:
+                e = (np.int64(_env(_sat(x3i - predi, 32767), _sat(x3q - predq, 32767))) + 4) >> 3
+                if e > 4095:
+                    e = 4095
+            else:
+                e = np.int64(_env(xi[n], xq[n]))
+            floors[n] = floor
+            if fixed:
+                over_now = e > fixed_threshold
+                strong = e > (fixed_threshold << 1)
+                over = over_now
+            else:
+                over_now = (e << 12) > floor * factor
+                strong = (e << 11) > floor * factor
+                over = over_now and over_last
+            over_last = over_now
+            clipped = clip_blank and clip[n]
+            raw = over or clipped
+            if raw:
+                run_next = run + 1 if run + 1 < max_run else max_run
+            else:
+                run_next = 0
+            h = raw and run_next < max_run
+            reseed = raw and run == max_run - 1
+            frozen = h or post_e > 0
+            post_e = post if h else (post_e - 1 if post_e > 0 else 0)
+            if reseed:
+                floor = e << 8
+                reseeded[n] = True
+            elif not fixed and not frozen:
+                floor += ((e << 8) - floor) >> floor_shift
+            if h and (strong or clipped):
+                if holdoff == 0:
+                    started[n] = True
+                holdoff = am.PULSE_HOLDOFF
+            elif holdoff:
+                holdoff -= 1
+            run = run_next
+            hit[n] = h
+            ui = predi if h else x3i
+            uq = predq if h else x3q
+            ri = (pi + 128) >> 8
+            rq = (pq + 128) >> 8
+            pred_i = _sat(ri + (((ui << 8) - ri) >> m), 8388607)
+            pred_q = _sat(rq + (((uq << 8) - rq) >> m), 8388607)
+        elif n < count:
+            floors[n] = floor
+
+        # blanker decision
+        n = f + 1
+        if n < count:
+            b = p_d > 0
+            for j in range(n, n + pre + 1):
+                if hit[j]:
+                    b = True
+            blank[n] = b
+            p_d = post if hit[n] else (p_d - 1 if p_d > 0 else 0)
+
+        # section 0, for its zero and engage state only
+        if notch0:
+            _section_step(state, xi[f] << 3, xq[f] << 3, blank[f], m, mu, pow_shift, engage_ratio, release_ratio,
+                          min_dwell, limit)
+    return xi, xq, hit[:count], started, reseeded, floors, blank
 
 
 @njit(cache=True)
@@ -286,25 +394,23 @@ def run_band(adc_i, adc_q, cfg, gain=am.RESET_GAIN, zero_log=0):
     adc_q = np.ascontiguousarray(adc_q, dtype=np.int64)
     count = adc_i.size
 
-    # input and blanker entry
-    xi, xq, clip = _input(adc_i, adc_q, bool(cfg.dc_en), am.clamp(cfg.dc_shift, 8, 24))
-    entry_i = _delayed(xi, am.ENTRY_LAG, count)
-    entry_q = _delayed(xq, am.ENTRY_LAG, count)
-    entry_clip = _delayed(clip, am.ENTRY_LAG, count, False)
-    if cfg.blank_en:
-        hit, pulse, reseeded, floor = _entry(entry_i, entry_q, entry_clip, bool(cfg.fixed_mode), cfg.factor,
-                                      cfg.fixed_threshold, bool(cfg.clip_blank),
-                                      am.clamp(cfg.max_run, 2, 65535), cfg.post, cfg.floor_shift)
-    else:
-        hit = pulse = reseeded = np.zeros(count, np.bool_)
-        floor = np.full(count, am.FLOOR_FULL_SCALE, np.int64)
-
-    # blanker decision
-    lag = am.DECISION_LAG - am.ENTRY_LAG
-    stream_hit = _delayed(hit, lag, count + am.MAX_PRE, False)
-    blank = _decision(stream_hit, am.clamp(cfg.pre, 0, am.MAX_PRE), cfg.post, count)
-    si = _delayed(entry_i, lag, count) << 3
-    sq = _delayed(entry_q, lag, count) << 3
+    # input, blanker and section 0 by sample, then on frame indices as the later stages take them
+    pad = np.zeros(PAD, np.int64)
+    m = am.clamp(cfg.m, 1, 12)
+    mu = am.clamp(cfg.mu_shift, 1, 15)
+    front = _front(np.concatenate([pad, adc_i]), np.concatenate([pad, adc_q]), bool(cfg.dc_en),
+                   am.clamp(cfg.dc_shift, 8, 24), bool(cfg.blank_en), bool(cfg.fixed_mode), cfg.factor,
+                   cfg.fixed_threshold, bool(cfg.clip_blank), am.clamp(cfg.max_run, 2, 65535), cfg.post,
+                   cfg.floor_shift, am.clamp(cfg.pre, 0, am.MAX_PRE), bool(cfg.notch_en & 1), m, mu, cfg.pow_shift,
+                   cfg.engage_ratio, cfg.release_ratio, cfg.min_dwell)
+    xi, xq, hit, pulse, reseeded, floor, blank = [a[PAD:] for a in front]
+    hit = _delayed(hit, am.ENTRY_LAG, count, False)
+    pulse = _delayed(pulse, am.ENTRY_LAG, count, False)
+    floor = _delayed(floor, am.ENTRY_LAG, count, am.FLOOR_FULL_SCALE)
+    reseeded = _delayed(reseeded, am.ENTRY_LAG, count, False)
+    blank = _delayed(blank, am.DECISION_LAG, count, False)
+    si = _delayed(xi, am.DECISION_LAG, count) << 3
+    sq = _delayed(xq, am.DECISION_LAG, count) << 3
 
     # notch cascade, each section taking the engage state that the one before applied to the sample
     events = []

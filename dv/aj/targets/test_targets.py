@@ -52,17 +52,11 @@ def scenes():
 
 # known failures, each in the known-issues table of the README
 REQUANTIZED = "the 4-bit requantization adds 1.4 to 3.4 dB to the formula with the mitigation off"
-PULSE_EDGES = "the default pre and post leave the pulse edges, 1.8 to 2.3 dB of loss"
 KNOWN = {
     "cw_50db_500khz": "the adapting zero leaves about 2 dB of loss at 0.5 MHz and J/N 50 dB",
     "off_cw_20db_2000khz": REQUANTIZED,
     "off_cw_20db_18000khz": REQUANTIZED,
     "swept_cw": "the zero lags the sweep and leaves about 3.3 dB",
-    "pulses_30db": PULSE_EDGES,
-    "pulses_40db": PULSE_EDGES,
-    "pulses_50db": PULSE_EDGES,
-    "pulses_60db": PULSE_EDGES,
-    "cw_and_pulses": "the blanker floor holds the CW, so pulses below five times the CW pass unblanked",
     "shift_ca_500khz": "the adapting zero changes the response, and the shift is 40% above the prediction",
 }
 
