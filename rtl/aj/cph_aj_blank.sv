@@ -3,19 +3,25 @@
 module cph_aj_blank
   import cph_aj_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        frame_i,
-    input  frame_ctrl_t                 frame_ctrl_i,
-    input  band_cfg_t    [NumBands-1:0] cfg_i,
-    input  adc_iq_t      [NumBands-1:0] sample_i,
-    input  logic         [NumBands-1:0] clipped_i,
-    output blank_out_t   [NumBands-1:0] out_o,
-    output logic         [NumBands-1:0] continuous_o,
-    output blank_stats_t [NumBands-1:0] stats_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          frame_i,
+    input  frame_ctrl_t                   frame_ctrl_i,
+    input  band_cfg_t      [NumBands-1:0] cfg_i,
+    input  adc_iq_t        [NumBands-1:0] sample_i,
+    input  logic           [NumBands-1:0] clipped_i,
+    input  first_section_t [NumBands-1:0] first_i,
+    output blank_out_t     [NumBands-1:0] out_o,
+    output logic           [NumBands-1:0] post_active_o,
+    output logic           [NumBands-1:0] continuous_o,
+    output blank_stats_t   [NumBands-1:0] stats_o
 );
 
-  localparam int unsigned Steps = 4;
+  // band n takes its configuration in step 2 n and enters the entry pipeline in step 2 n + 1
+  localparam int unsigned BandSpacing = 2;
+  localparam int unsigned EntryStages = 8;
+  localparam int unsigned Steps = BandSpacing * (NumBands - 1) + EntryStages + 1;
+  localparam int unsigned DecisionStep = 3;
   localparam int unsigned LineDepth = MaxPre + 1;
   localparam int unsigned MagWidth = AdcWidth;
   localparam int unsigned FactorWidth = 8;
@@ -25,23 +31,104 @@ module cph_aj_blank
   localparam int unsigned HoldoffWidth = $clog2(PulseHoldoff) + 1;
   localparam logic [RunWidth-1:0] MaxRunMin = RunWidth'(2);
 
+  // predictor arithmetic, as in section 0
+  localparam int unsigned CoefFrac = 16;
+  localparam int unsigned TapRound = PredictorFrac - NotchFrac;
+  localparam int unsigned FilterProductWidth = ZeroProductWidth + NotchWidth;
+  localparam int unsigned SumWidth = FilterProductWidth + 2;
+  localparam int unsigned PredRound = CoefFrac;
+  localparam int unsigned FeedbackRound = CoefFrac - TapRound;
+  localparam int unsigned PredWideWidth = SumWidth - PredRound;
+  localparam int unsigned FeedbackWidth = SumWidth - FeedbackRound;
+  localparam int unsigned ErrorWidth = FeedbackWidth + 1;
+  localparam int unsigned PredictorSumWidth = ErrorWidth + 1;
+  localparam int unsigned DiffWidth = NotchWidth + 1;
+  localparam int unsigned ShiftWidth = 4;
+  localparam int unsigned MaxPoleShift = 12;
+  localparam int unsigned ErrorRound = 3;
+  localparam int unsigned RoundedEnvWidth = NotchWidth + 1;
+
+  localparam logic signed [SumWidth-1:0] PredHalf = SumWidth'(1 << (PredRound - 1));
+  localparam logic signed [SumWidth-1:0] FeedbackHalf = SumWidth'(1 << (FeedbackRound - 1));
+  localparam logic signed [NotchWidth-1:0] SampleMax = {1'b0, {(NotchWidth - 1) {1'b1}}};
+  localparam logic signed [NotchWidth-1:0] SampleMin = {1'b1, {(NotchWidth - 1) {1'b0}}};
+  localparam logic [EnvWidth-1:0] EnvMax = '1;
+
   typedef struct packed {
-    adc_iq_t sample;
-    logic hit;
-  } line_entry_t;
+    logic  valid;
+    band_t band;
+    logic  parity;
+  } entry_tag_t;
+
+  typedef struct packed {
+    logic [NotchWidth-1:0] i;
+    logic [NotchWidth-1:0] q;
+  } magnitude_t;
+
+  typedef struct packed {
+    logic signed [FeedbackWidth-1:0] i;
+    logic signed [FeedbackWidth-1:0] q;
+  } feedback_t;
+
+  typedef struct packed {
+    logic signed [ErrorWidth-1:0] i;
+    logic signed [ErrorWidth-1:0] q;
+  } error_t;
 
   function automatic logic [MagWidth-1:0] magnitude(logic signed [AdcWidth-1:0] value);
     return value[AdcWidth-1] ? MagWidth'(-value) : MagWidth'(value);
   endfunction
 
+  function automatic logic [NotchWidth-1:0] wide_magnitude(logic signed [NotchWidth-1:0] value);
+    return value[NotchWidth-1] ? NotchWidth'(-value) : value;
+  endfunction
+
+  function automatic logic [NotchWidth-1:0] wide_envelope(magnitude_t value);
+    logic [NotchWidth-1:0] i_larger;
+    logic [NotchWidth-1:0] q_larger;
+    i_larger = value.i + (value.q >> 1);
+    q_larger = value.q + (value.i >> 1);
+    return (value.i >= value.q) ? i_larger : q_larger;
+  endfunction
+
+  function automatic logic signed [NotchWidth-1:0] saturate_sample(
+      logic signed [PredWideWidth-1:0] value);
+    if (value[PredWideWidth-1:NotchWidth-1] == '0 || value[PredWideWidth-1:NotchWidth-1] == '1) begin
+      return value[NotchWidth-1:0];
+    end
+    return value[PredWideWidth-1] ? SampleMin : SampleMax;
+  endfunction
+
+  function automatic logic signed [NotchWidth-1:0] round_tap(
+      logic signed [PredictorWidth-1:0] value);
+    logic signed [PredictorWidth-TapRound:0] rounded;
+    rounded = (PredictorWidth - TapRound + 1)'(value >>> TapRound) +
+        $signed((PredictorWidth - TapRound + 1)'(value[TapRound-1]));
+    return saturate_sample(PredWideWidth'(rounded));
+  endfunction
+
+  function automatic logic signed [PredictorWidth-1:0] saturate_predictor(
+      logic signed [PredictorSumWidth-1:0] value);
+    if (value[PredictorSumWidth-1:PredictorWidth-1] == '0 ||
+        value[PredictorSumWidth-1:PredictorWidth-1] == '1) begin
+      return value[PredictorWidth-1:0];
+    end
+    return {value[PredictorSumWidth-1], {(PredictorWidth - 1) {!value[PredictorSumWidth-1]}}};
+  endfunction
+
   // step_q[s] is high in cycle a + 2 + s of accepted strobe a
   logic [Steps-1:0] step_q;
+  logic             parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q <= '0;
+      step_q   <= '0;
+      parity_q <= 1'b0;
     end else begin
       step_q <= {step_q[Steps-2:0], frame_i};
+      if (frame_i) begin
+        parity_q <= !parity_q;
+      end
     end
   end
 
@@ -51,179 +138,405 @@ module cph_aj_blank
   assign window_last = frame_ctrl_i.window_last;
   assign window_restart = frame_ctrl_i.window_restart;
 
+  // per-band entry state
+  adc_iq_t                               sample_line_q    [NumBands] [LineDepth+1];
+  logic         [    NumBands-1:0]       clipped_q;
+  logic         [   LineDepth-1:0]       hit_line_q       [NumBands];
+  band_cfg_t    [    NumBands-1:0]       cfg_q;
+  logic         [    NumBands-1:0]       window_last_q;
+  logic         [    NumBands-1:0]       window_restart_q;
+  logic         [    NumBands-1:0]       enabled_q;
+  logic         [    NumBands-1:0]       turned_on;
+  logic         [  FloorWidth-1:0]       floor_q          [NumBands];
+  logic         [    RunWidth-1:0]       run_q            [NumBands];
+  logic         [ ExtendWidth-1:0]       post_entry_q     [NumBands];
+  logic         [HoldoffWidth-1:0]       holdoff_q        [NumBands];
+  logic         [    NumBands-1:0]       over_last_q;
+  predictor_t                            predictor_q      [NumBands];
+  notch_iq_t                             tap_q            [NumBands];
+  logic         [            31:0]       pulse_count_q    [NumBands];
+  logic         [    NumBands-1:0]       continuous_q;
+  blank_stats_t [    NumBands-1:0]       stats_q;
+  logic         [    NumBands-1:0][31:0] blanked_next;
+
   for (genvar b = 0; b < NumBands; b++) begin : g_band
-    band_cfg_t                cfg;
-    logic      [RunWidth-1:0] max_run;
-    logic      [         3:0] pre;
+    // a commit that turns the blanker on clears the entry state before the frame
+    assign turned_on[b] = frame_ctrl_i.commit[b] && cfg_i[b].ctrl.blank_en && !enabled_q[b];
+    assign post_active_o[b] = post_entry_q[b] != '0;
+    assign continuous_o[b] = continuous_q[b];
 
-    assign cfg     = cfg_i[b];
-    assign max_run = (cfg.max_run < MaxRunMin) ? MaxRunMin : cfg.max_run;
-    assign pre     = (cfg.pre > 4'(MaxPre)) ? 4'(MaxPre) : cfg.pre;
+    `CPH_COVER(BlankerTurnedOn, step_q[0] && turned_on[b])
+    `CPH_ASSERT(TurnedOnIdle, step_q[0] && turned_on[b] |-> !cfg_q[b].ctrl.blank_en)
+  end
 
-    // commit
-    logic enabled_q;
-    logic turned_on;
+  // entry pipeline, one band every other cycle
+  entry_tag_t entry_tag;
+  entry_tag_t tag_q[1:EntryStages-1];
 
-    assign turned_on = frame_ctrl_i.commit[b] && cfg.ctrl.blank_en && !enabled_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        enabled_q <= BandCfgReset.ctrl.blank_en;
-      end else if (step_q[0]) begin
-        enabled_q <= cfg.ctrl.blank_en;
+  always_comb begin
+    entry_tag = '0;
+    for (int n = 0; n < NumBands; n++) begin
+      if (step_q[BandSpacing*n+1]) begin
+        entry_tag.valid = 1'b1;
+        entry_tag.band  = band_t'(n);
       end
     end
+    entry_tag.parity = parity_q;
+  end
 
-    // envelope
-    logic    [MagWidth-1:0] mag_i;
-    logic    [MagWidth-1:0] mag_q;
-    logic    [EnvWidth-1:0] envelope;
-    logic    [EnvWidth-1:0] envelope_q;
-    adc_iq_t                sample_q;
-    logic                   clipped_q;
+  // P0 and P1: the complex product z18 q16 on two real multipliers
+  band_t                                  multiply_band;
+  logic                                   multiply_second;
+  rounded_zero_t                          multiply_zero;
+  notch_iq_t                              multiply_tap;
+  logic signed   [  ZeroProductWidth-1:0] operand_a;
+  logic signed   [  ZeroProductWidth-1:0] operand_b;
+  logic signed   [        NotchWidth-1:0] operand_c;
+  logic signed   [        NotchWidth-1:0] operand_d;
+  logic signed   [FilterProductWidth-1:0] product_a_q;
+  logic signed   [FilterProductWidth-1:0] product_b_q;
+  logic signed   [FilterProductWidth-1:0] held_a_q;
+  logic signed   [FilterProductWidth-1:0] held_b_q;
 
-    assign mag_i = magnitude(sample_i[b].i);
-    assign mag_q = magnitude(sample_i[b].q);
-    assign envelope = (mag_i > mag_q) ? mag_i + (mag_q >> 1) : mag_q + (mag_i >> 1);
+  assign multiply_second = !entry_tag.valid;
+  assign multiply_band   = entry_tag.valid ? entry_tag.band : tag_q[1].band;
 
-    // entry state
-    logic        [  FloorWidth-1:0] floor_q;
-    logic        [ProductWidth-1:0] product_q;
-    logic        [    RunWidth-1:0] run_q;
-    logic        [ ExtendWidth-1:0] post_entry_q;
-    logic        [HoldoffWidth-1:0] holdoff_q;
-    logic        [            31:0] pulse_count_q;
-    line_entry_t [   LineDepth-1:0] line_q;
+  always_comb begin
+    multiply_zero = first_i[multiply_band].z;
+    if (!cfg_q[multiply_band].ctrl.notch_en[0]) begin
+      multiply_zero = '0;
+    end
+    multiply_tap = tap_q[multiply_band];
 
-    logic                           over;
-    logic                           raw;
-    logic        [      RunWidth:0] run_plus;
-    logic        [    RunWidth-1:0] run_next;
-    logic                           hit;
-    logic                           reseed;
-    logic                           frozen;
-    logic                           pulse_start;
+    // zi ti and zq tq first, then zi tq and zq ti
+    operand_a = multiply_zero.i;
+    operand_b = multiply_zero.q;
+    operand_c = multiply_second ? multiply_tap.q : multiply_tap.i;
+    operand_d = multiply_second ? multiply_tap.i : multiply_tap.q;
+  end
 
-    always_comb begin
-      if (cfg.ctrl.fixed_mode) begin
-        over = envelope_q > cfg.fixed_threshold;
-      end else begin
-        over = ProductWidth'({envelope_q, (FloorFrac + FactorFrac)'(0)}) > product_q;
-      end
-      raw      = cfg.ctrl.blank_en && (over || (cfg.ctrl.clip_blank && clipped_q));
-      run_plus = {1'b0, run_q} + (RunWidth + 1)'(1);
-      hit      = raw && (run_plus < {1'b0, max_run});
-      reseed   = raw && (run_plus == {1'b0, max_run});
-      run_next = '0;
-      if (raw) begin
-        run_next = hit ? RunWidth'(run_plus) : max_run;
-      end
-      frozen      = hit || (post_entry_q != '0);
-      pulse_start = hit && (holdoff_q == '0);
+  always_ff @(posedge clk_i) begin
+    product_a_q <= FilterProductWidth'(operand_a) * FilterProductWidth'(operand_c);
+    product_b_q <= FilterProductWidth'(operand_b) * FilterProductWidth'(operand_d);
+    held_a_q    <= product_a_q;
+    held_b_q    <= product_b_q;
+  end
+
+  // P2: prediction and the rounded product
+  logic signed [SumWidth-1:0] pred_sum_i;
+  logic signed [SumWidth-1:0] pred_sum_q;
+  logic signed [SumWidth-1:0] feedback_sum_i;
+  logic signed [SumWidth-1:0] feedback_sum_q;
+  notch_iq_t                  pred_q;
+  feedback_t                  feedback_q;
+
+  assign pred_sum_i = SumWidth'(held_a_q) - SumWidth'(held_b_q) + PredHalf;
+  assign pred_sum_q = SumWidth'(product_a_q) + SumWidth'(product_b_q) + PredHalf;
+  assign feedback_sum_i = SumWidth'(held_a_q) - SumWidth'(held_b_q) + FeedbackHalf;
+  assign feedback_sum_q = SumWidth'(product_a_q) + SumWidth'(product_b_q) + FeedbackHalf;
+
+  always_ff @(posedge clk_i) begin
+    pred_q.i     <= saturate_sample(PredWideWidth'(pred_sum_i >>> PredRound));
+    pred_q.q     <= saturate_sample(PredWideWidth'(pred_sum_q >>> PredRound));
+    feedback_q.i <= FeedbackWidth'(feedback_sum_i >>> FeedbackRound);
+    feedback_q.q <= FeedbackWidth'(feedback_sum_q >>> FeedbackRound);
+  end
+
+  // P3: prediction error, predictor errors for a hit and a pass, floor product
+  band_t                          band3;
+  adc_iq_t                        sample3;
+  notch_iq_t                      x3;
+  logic signed [   DiffWidth-1:0] error_wide_i;
+  logic signed [   DiffWidth-1:0] error_wide_q;
+  notch_iq_t                      prediction_error;
+  logic        [    MagWidth-1:0] mag_i;
+  logic        [    MagWidth-1:0] mag_q;
+  magnitude_t                     error_magnitude_q;
+  error_t                         error_hit_q;
+  error_t                         error_pass_q;
+  feedback_t                      feedback3_q;
+  logic        [    EnvWidth-1:0] envelope_q;
+  logic                           clipped3_q;
+  logic        [ProductWidth-1:0] product_q;
+
+  assign band3 = tag_q[3].band;
+  assign sample3 = sample_line_q[band3][0];
+  assign x3.i = NotchWidth'(sample3.i) <<< NotchFrac;
+  assign x3.q = NotchWidth'(sample3.q) <<< NotchFrac;
+  assign error_wide_i = DiffWidth'(x3.i) - DiffWidth'(pred_q.i);
+  assign error_wide_q = DiffWidth'(x3.q) - DiffWidth'(pred_q.q);
+  assign prediction_error.i = saturate_sample(PredWideWidth'(error_wide_i));
+  assign prediction_error.q = saturate_sample(PredWideWidth'(error_wide_q));
+  assign mag_i = magnitude(sample3.i);
+  assign mag_q = magnitude(sample3.q);
+
+  always_ff @(posedge clk_i) begin
+    error_magnitude_q.i <= wide_magnitude(prediction_error.i);
+    error_magnitude_q.q <= wide_magnitude(prediction_error.q);
+    error_hit_q.i <= ErrorWidth'($signed({pred_q.i, TapRound'(0)})) - ErrorWidth'(feedback_q.i);
+    error_hit_q.q <= ErrorWidth'($signed({pred_q.q, TapRound'(0)})) - ErrorWidth'(feedback_q.q);
+    error_pass_q.i <= ErrorWidth'($signed({x3.i, TapRound'(0)})) - ErrorWidth'(feedback_q.i);
+    error_pass_q.q <= ErrorWidth'($signed({x3.q, TapRound'(0)})) - ErrorWidth'(feedback_q.q);
+    feedback3_q <= feedback_q;
+    envelope_q <= (mag_i > mag_q) ? mag_i + (mag_q >> 1) : mag_q + (mag_i >> 1);
+    clipped3_q <= clipped_q[band3];
+    product_q <= floor_q[band3] * cfg_q[band3].factor;
+  end
+
+  // P4: envelope of xd, or of the prediction error once section 0 is engaged
+  band_t                           band4;
+  logic                            cancel;
+  logic      [RoundedEnvWidth-1:0] error_envelope;
+  logic      [       EnvWidth-1:0] error_level;
+  logic      [       EnvWidth-1:0] level_q;
+  error_t                          error_hit4_q;
+  error_t                          error_pass4_q;
+  feedback_t                       feedback4_q;
+  logic                            clipped4_q;
+  logic      [   ProductWidth-1:0] product4_q;
+
+  assign band4 = tag_q[4].band;
+  assign cancel = first_i[band4].en && cfg_q[band4].ctrl.notch_en[0];
+  assign error_envelope = (RoundedEnvWidth'(wide_envelope(
+      error_magnitude_q
+  )) + RoundedEnvWidth'(1 << (ErrorRound - 1))) >> ErrorRound;
+  assign error_level = (error_envelope > RoundedEnvWidth'(EnvMax)) ? EnvMax :
+      EnvWidth'(error_envelope);
+
+  always_ff @(posedge clk_i) begin
+    level_q       <= cancel ? error_level : envelope_q;
+    error_hit4_q  <= error_hit_q;
+    error_pass4_q <= error_pass_q;
+    feedback4_q   <= feedback3_q;
+    clipped4_q    <= clipped3_q;
+    product4_q    <= product_q;
+  end
+
+  // P5: thresholds, run bound, hit and pulse start
+  band_t                    band5;
+  band_cfg_t                cfg5;
+  logic      [RunWidth-1:0] max_run;
+  logic                     over_now;
+  logic                     over_twice;
+  logic                     over;
+  logic                     raw;
+  logic      [  RunWidth:0] run_plus;
+  logic      [RunWidth-1:0] run_next;
+  logic                     hit;
+  logic                     strong_hit;
+  logic                     reseed;
+  logic                     frozen;
+  logic                     pulse_start;
+
+  assign band5 = tag_q[5].band;
+  assign cfg5 = cfg_q[band5];
+  assign max_run = (cfg5.max_run < MaxRunMin) ? MaxRunMin : cfg5.max_run;
+
+  always_comb begin
+    if (cfg5.ctrl.fixed_mode) begin
+      over_now   = level_q > cfg5.fixed_threshold;
+      over_twice = {1'b0, level_q} > {cfg5.fixed_threshold, 1'b0};
+    end else begin
+      over_now   = ProductWidth'({level_q, (FloorFrac + FactorFrac)'(0)}) > product4_q;
+      over_twice = ProductWidth'({level_q, (FloorFrac + FactorFrac - 1)'(0)}) > product4_q;
     end
 
-    // entry pipeline
-    logic                             reseed_q;
-    logic                             frozen_q;
-    logic                             pulse_start_q;
-    logic signed [FloorDiffWidth-1:0] floor_diff_q;
-    logic        [    FloorWidth-1:0] floor_next;
-    logic        [    FloorWidth-1:0] floor_seed;
-    logic        [              31:0] pulse_next;
-    logic                             continuous_q;
+    // adaptive mode needs this and the last sample over the threshold
+    over     = over_now && (cfg5.ctrl.fixed_mode || over_last_q[band5]);
+    raw      = cfg5.ctrl.blank_en && (over || (cfg5.ctrl.clip_blank && clipped4_q));
+    run_plus = {1'b0, run_q[band5]} + (RunWidth + 1)'(1);
+    hit      = raw && (run_plus < {1'b0, max_run});
+    reseed   = raw && (run_plus == {1'b0, max_run});
+    run_next = '0;
+    if (raw) begin
+      run_next = hit ? RunWidth'(run_plus) : max_run;
+    end
+    frozen      = hit || (post_entry_q[band5] != '0);
+    strong_hit  = hit && (over_twice || (cfg5.ctrl.clip_blank && clipped4_q));
+    pulse_start = strong_hit && (holdoff_q[band5] == '0);
+  end
 
-    assign floor_seed = {envelope_q, FloorFrac'(0)};
-    assign floor_next = floor_q + FloorWidth'(floor_diff_q >>> cfg.floor_shift);
-    assign pulse_next = (window_restart ? '0 : pulse_count_q) + 32'(pulse_start_q);
+  logic                             reseed_q;
+  logic                             frozen_q;
+  logic                             pulse_start_q;
+  logic signed [FloorDiffWidth-1:0] floor_diff_q;
+  logic        [    FloorWidth-1:0] floor_seed_q;
+  error_t                           error_q;
+  feedback_t                        feedback5_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sample_q      <= '0;
-        clipped_q     <= 1'b0;
-        envelope_q    <= '0;
-        floor_q       <= FloorFullScale;
-        product_q     <= '0;
-        run_q         <= '0;
-        post_entry_q  <= '0;
-        holdoff_q     <= '0;
-        pulse_count_q <= '0;
-        line_q        <= '0;
-        reseed_q      <= 1'b0;
-        frozen_q      <= 1'b0;
-        pulse_start_q <= 1'b0;
-        floor_diff_q  <= '0;
-        continuous_q  <= 1'b0;
-      end else begin
-        continuous_q <= 1'b0;
+  always_ff @(posedge clk_i) begin
+    reseed_q      <= reseed;
+    frozen_q      <= frozen;
+    pulse_start_q <= pulse_start;
+    floor_seed_q  <= {level_q, FloorFrac'(0)};
+    floor_diff_q  <= $signed({1'b0, level_q, FloorFrac'(0)}) - $signed({1'b0, floor_q[band5]});
+    error_q       <= hit ? error_hit4_q : error_pass4_q;
+    feedback5_q   <= feedback4_q;
+  end
 
+  // P6: predictor, floor and pulse count
+  band_t                       band6;
+  band_cfg_t                   cfg6;
+  logic       [ShiftWidth-1:0] pole_shift;
+  predictor_t                  predictor_next;
+  logic       [FloorWidth-1:0] floor_next;
+  logic       [          31:0] pulse_next;
+
+  assign band6 = tag_q[6].band;
+  assign cfg6  = cfg_q[band6];
+
+  always_comb begin
+    pole_shift = cfg6.pole_shift;
+    if (cfg6.pole_shift == '0) begin
+      pole_shift = ShiftWidth'(1);
+    end else if (cfg6.pole_shift > ShiftWidth'(MaxPoleShift)) begin
+      pole_shift = ShiftWidth'(MaxPoleShift);
+    end
+    predictor_next.i = saturate_predictor(
+        PredictorSumWidth'(feedback5_q.i) + PredictorSumWidth'(error_q.i >>> pole_shift));
+    predictor_next.q = saturate_predictor(
+        PredictorSumWidth'(feedback5_q.q) + PredictorSumWidth'(error_q.q >>> pole_shift));
+  end
+
+  assign floor_next = floor_q[band6] + FloorWidth'(floor_diff_q >>> cfg6.floor_shift);
+  assign pulse_next = (window_restart_q[band6] ? '0 : pulse_count_q[band6]) + 32'(pulse_start_q);
+
+  // P7: the rounded predictor for the next frame
+  band_t band7;
+
+  assign band7 = tag_q[7].band;
+
+  // state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < NumBands; n++) begin
+        sample_line_q[n] <= '{default: '0};
+        hit_line_q[n]    <= '0;
+        floor_q[n]       <= FloorFullScale;
+        run_q[n]         <= '0;
+        post_entry_q[n]  <= '0;
+        holdoff_q[n]     <= '0;
+        predictor_q[n]   <= '0;
+        tap_q[n]         <= '0;
+        pulse_count_q[n] <= '0;
+      end
+      tag_q            <= '{default: '0};
+      clipped_q        <= '0;
+      cfg_q            <= {NumBands{BandCfgReset}};
+      window_last_q    <= '0;
+      window_restart_q <= '0;
+      enabled_q        <= {NumBands{BandCfgReset.ctrl.blank_en}};
+      over_last_q      <= '0;
+      continuous_q     <= '0;
+      stats_q          <= '0;
+    end else begin
+      tag_q[1] <= entry_tag;
+      for (int k = 2; k < EntryStages; k++) begin
+        tag_q[k] <= tag_q[k-1];
+      end
+      continuous_q <= '0;
+
+      // sample and configuration
+      for (int n = 0; n < NumBands; n++) begin
         if (step_q[0]) begin
-          sample_q   <= sample_i[b];
-          clipped_q  <= clipped_i[b];
-          envelope_q <= envelope;
-          if (turned_on) begin
-            floor_q      <= FloorFullScale;
-            run_q        <= '0;
-            post_entry_q <= '0;
-            holdoff_q    <= '0;
+          sample_line_q[n][0] <= sample_i[n];
+          for (int j = 1; j <= LineDepth; j++) begin
+            sample_line_q[n][j] <= sample_line_q[n][j-1];
           end
+          clipped_q[n] <= clipped_i[n];
+          enabled_q[n] <= cfg_i[n].ctrl.blank_en;
         end
-
-        if (step_q[1]) begin
-          product_q <= floor_q * cfg.factor;
+        if (step_q[BandSpacing*n]) begin
+          cfg_q[n]            <= cfg_i[n];
+          window_last_q[n]    <= window_last;
+          window_restart_q[n] <= window_restart;
         end
+      end
 
-        if (step_q[2]) begin
-          reseed_q      <= reseed;
-          frozen_q      <= frozen;
-          pulse_start_q <= pulse_start;
-          floor_diff_q  <= $signed({1'b0, floor_seed}) - $signed({1'b0, floor_q});
-          line_q        <= {line_q[LineDepth-2:0], sample_q, hit};
-          if (cfg.ctrl.blank_en) begin
-            run_q <= run_next;
-            if (hit) begin
-              post_entry_q <= cfg.post;
-              holdoff_q    <= HoldoffWidth'(PulseHoldoff);
-            end else begin
-              if (post_entry_q != '0) begin
-                post_entry_q <= post_entry_q - ExtendWidth'(1);
-              end
-              if (holdoff_q != '0) begin
-                holdoff_q <= holdoff_q - HoldoffWidth'(1);
-              end
-            end
+      if (tag_q[5].valid) begin
+        hit_line_q[band5] <= {hit_line_q[band5][LineDepth-2:0], hit};
+        if (cfg5.ctrl.blank_en) begin
+          run_q[band5]       <= run_next;
+          over_last_q[band5] <= over_now;
+          if (hit) begin
+            post_entry_q[band5] <= cfg5.post;
+          end else if (post_entry_q[band5] != '0) begin
+            post_entry_q[band5] <= post_entry_q[band5] - ExtendWidth'(1);
           end
-        end
-
-        if (step_q[3]) begin
-          continuous_q  <= reseed_q;
-          pulse_count_q <= window_last ? '0 : pulse_next;
-          if (reseed_q) begin
-            floor_q <= floor_seed;
-          end else if (cfg.ctrl.blank_en && !cfg.ctrl.fixed_mode && !frozen_q) begin
-            floor_q <= floor_next;
+          if (strong_hit) begin
+            holdoff_q[band5] <= HoldoffWidth'(PulseHoldoff);
+          end else if (holdoff_q[band5] != '0) begin
+            holdoff_q[band5] <= holdoff_q[band5] - HoldoffWidth'(1);
           end
         end
       end
+
+      if (tag_q[6].valid) begin
+        continuous_q[band6]  <= reseed_q;
+        pulse_count_q[band6] <= window_last_q[band6] ? '0 : pulse_next;
+        if (window_last_q[band6]) begin
+          stats_q[band6].pulses <= pulse_next;
+        end
+        if (cfg6.ctrl.blank_en) begin
+          predictor_q[band6] <= predictor_next;
+        end
+        if (reseed_q) begin
+          floor_q[band6] <= floor_seed_q;
+        end else if (cfg6.ctrl.blank_en && !cfg6.ctrl.fixed_mode && !frozen_q) begin
+          floor_q[band6] <= floor_next;
+        end
+      end
+
+      if (tag_q[7].valid && cfg_q[band7].ctrl.blank_en) begin
+        tap_q[band7].i <= round_tap(predictor_q[band7].i);
+        tap_q[band7].q <= round_tap(predictor_q[band7].q);
+      end
+
+      // the clear comes last, but no write of an earlier frame can meet it
+      if (step_q[0]) begin
+        for (int n = 0; n < NumBands; n++) begin
+          if (turned_on[n]) begin
+            floor_q[n]      <= FloorFullScale;
+            run_q[n]        <= '0;
+            post_entry_q[n] <= '0;
+            holdoff_q[n]    <= '0;
+            over_last_q[n]  <= 1'b0;
+            predictor_q[n]  <= '0;
+            tap_q[n]        <= '0;
+          end
+        end
+      end
+
+      // decision statistics
+      if (step_q[DecisionStep+1] && window_last) begin
+        for (int n = 0; n < NumBands; n++) begin
+          stats_q[n].blanked <= blanked_next[n];
+        end
+      end
     end
+  end
 
-    assign continuous_o[b] = continuous_q;
-
-    // decision
+  // decision
+  for (genvar b = 0; b < NumBands; b++) begin : g_decision
+    band_cfg_t                    cfg;
+    logic       [            3:0] pre;
     logic       [  LineDepth-1:0] ahead;
     logic                         blank;
     logic       [ExtendWidth-1:0] post_decision_q;
     blank_out_t                   out_q;
     logic       [           31:0] blanked_count_q;
-    logic       [           31:0] blanked_next;
 
-    // line_q[j] holds sample m + LineDepth - 1 - j of decision sample m
-    for (genvar j = 0; j < LineDepth - 1; j++) begin : g_ahead
-      assign ahead[j] = line_q[j].hit && (4'(LineDepth - 1 - j) <= pre);
+    assign cfg = cfg_i[b];
+    assign pre = (cfg.pre > 4'(MaxPre)) ? 4'(MaxPre) : cfg.pre;
+
+    // hit_line_q[b][j] holds the hit of sample m + j of decision sample m
+    assign ahead[0] = hit_line_q[b][LineDepth-1];
+    for (genvar j = 1; j < LineDepth; j++) begin : g_ahead
+      assign ahead[j] = hit_line_q[b][LineDepth-1-j] && (4'(j) <= pre);
     end
-    assign ahead[LineDepth-1] = line_q[LineDepth-1].hit;
 
-    assign blank              = (post_decision_q != '0) || (|ahead);
-    assign blanked_next       = (window_restart ? '0 : blanked_count_q) + 32'(out_q.blank);
+    assign blank           = (post_decision_q != '0) || (|ahead);
+    assign blanked_next[b] = (window_restart ? '0 : blanked_count_q) + 32'(out_q.blank);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -231,53 +544,32 @@ module cph_aj_blank
         out_q           <= '0;
         blanked_count_q <= '0;
       end else begin
-        if (step_q[0]) begin
-          out_q.sample <= line_q[LineDepth-1].sample;
+        if (step_q[DecisionStep]) begin
+          out_q.sample <= sample_line_q[b][LineDepth];
           out_q.blank  <= blank;
-          if (line_q[LineDepth-1].hit) begin
+          if (hit_line_q[b][LineDepth-1]) begin
             post_decision_q <= cfg.post;
           end else if (post_decision_q != '0) begin
             post_decision_q <= post_decision_q - ExtendWidth'(1);
           end
         end
-        if (step_q[1]) begin
-          blanked_count_q <= window_last ? '0 : blanked_next;
+        if (step_q[DecisionStep+1]) begin
+          blanked_count_q <= window_last ? '0 : blanked_next[b];
         end
       end
     end
 
     assign out_o[b] = out_q;
 
-    // statistics
-    blank_stats_t stats_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stats_q <= '0;
-      end else begin
-        if (step_q[1] && window_last) begin
-          stats_q.blanked <= blanked_next;
-        end
-        if (step_q[3] && window_last) begin
-          stats_q.pulses <= pulse_next;
-        end
-      end
-    end
-
-    assign stats_o[b] = stats_q;
-
-    `CPH_ASSERT(HoldoffBound, holdoff_q <= HoldoffWidth'(PulseHoldoff))
-    `CPH_ASSERT(ContinuousPulse, continuous_q |=> !continuous_q)
-    `CPH_ASSERT(HitOnlyEnabled, step_q[2] && hit |-> cfg.ctrl.blank_en)
-
-    `CPH_COVER(RunReseeded, step_q[2] && reseed)
-    `CPH_COVER(PulseStarted, step_q[2] && pulse_start)
-    `CPH_COVER(BlankerTurnedOn, step_q[0] && turned_on)
-    `CPH_COVER(FullLookAhead, step_q[0] && pre == 4'(MaxPre) && line_q[0].hit)
+    `CPH_ASSERT(HoldoffBound, holdoff_q[b] <= HoldoffWidth'(PulseHoldoff))
+    `CPH_ASSERT(ContinuousPulse, continuous_q[b] |=> !continuous_q[b])
+    `CPH_COVER(FullLookAhead, step_q[DecisionStep] && pre == 4'(MaxPre) && hit_line_q[b][0])
 
     logic unused_cfg;
-    assign unused_cfg = ^cfg;
+    assign unused_cfg = ^{cfg, cfg_q[b]};
   end
+
+  assign stats_o = stats_q;
 
   // checks
   logic [CyclesPerSample-2:0] frame_history_q;
@@ -291,8 +583,25 @@ module cph_aj_blank
   end
 
   `CPH_ASSERT(FrameSpacing, frame_i |-> frame_history_q == '0)
+  `CPH_ASSERT(OneBandEntering, $onehot0({step_q[5], step_q[3], step_q[1]}))
+  `CPH_ASSERT(MultiplierShared, !(entry_tag.valid && tag_q[1].valid))
+  `CPH_ASSERT(HitOnlyEnabled, tag_q[5].valid && hit |-> cfg5.ctrl.blank_en)
+
+  // the blanker reads section 0 as the notch wrote it back in the frame before
+  `CPH_ASSERT(FirstZeroOfLastFrame,
+              entry_tag.valid |-> first_i[entry_tag.band].z_parity != entry_tag.parity)
+  `CPH_ASSERT(FirstZeroHeld, tag_q[1].valid |-> first_i[tag_q[1].band].z_parity != tag_q[1].parity)
+  `CPH_ASSERT(FirstEngageOfLastFrame,
+              tag_q[4].valid |-> first_i[band4].en_parity != tag_q[4].parity)
+
+  `CPH_COVER(RunReseeded, tag_q[5].valid && reseed)
+  `CPH_COVER(PulseStarted, tag_q[5].valid && pulse_start)
+  `CPH_COVER(WeakHit, tag_q[5].valid && hit && !strong_hit)
+  `CPH_COVER(PredictionErrorUsed, tag_q[4].valid && cancel)
 
   logic unused_ctrl;
-  assign unused_ctrl = ^{frame_ctrl_i.load_gain, frame_ctrl_i.window_shift};
+  assign unused_ctrl = ^{frame_ctrl_i.load_gain, frame_ctrl_i.window_shift, cfg5, cfg6, tag_q[2],
+                         tag_q[3].valid, tag_q[3].parity, tag_q[5].parity, tag_q[6].parity,
+                         tag_q[7].parity};
 
 endmodule

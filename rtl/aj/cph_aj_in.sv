@@ -9,6 +9,7 @@ module cph_aj_in
     input  adc_iq_t     [NumBands-1:0] adc_i,
     input  band_cfg_t   [NumBands-1:0] cfg_i,
     input  frame_ctrl_t                frame_ctrl_i,
+    input  logic        [NumBands-1:0] post_active_i,
     output logic                       frame_o,
     output index_t                     frame_index_o,
     output logic                       overrun_o,
@@ -166,6 +167,7 @@ module cph_aj_in
     logic                       dc_en;
     logic                       dc_en_q;
     logic                       dc_clear;
+    logic                       dc_hold;
     logic signed [AdcWidth-1:0] raw      [2];
     logic signed [AdcWidth-1:0] clean    [2];
 
@@ -176,6 +178,10 @@ module cph_aj_in
 
     // a commit that turns dc removal on or off starts from a cleared estimate
     assign dc_clear = !dc_en || (frame_ctrl_i.commit[b] && (dc_en != dc_en_q));
+
+    // The blanker leaves its post counter of the last frame for every band by step 2, so the
+    // estimate updates there rather than in step 1.
+    assign dc_hold = cfg_i[b].ctrl.blank_en && post_active_i[b];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -220,8 +226,8 @@ module cph_aj_in
             dc_q   <= dc_now;
             diff_q <= DiffWidth'($signed({raw[c], DcFrac'(0)})) - DiffWidth'(dc_now);
           end
-          if (step_q[1]) begin
-            dc_q <= dc_en ? dc_next : '0;
+          if (step_q[2] && dc_en && !dc_hold) begin
+            dc_q <= dc_next;
           end
         end
       end
@@ -285,6 +291,7 @@ module cph_aj_in
     assign stats_o[b] = stats_q;
 
     `CPH_COVER(DcToggled, step_q[0] && frame_ctrl_i.commit[b] && dc_en != dc_en_q)
+    `CPH_COVER(DcHeld, step_q[2] && dc_en && dc_hold)
   end
 
   // checks

@@ -3,22 +3,25 @@
 module cph_aj_notch
   import cph_aj_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         frame_i,
-    input  index_t                                       frame_index_i,
-    input  frame_ctrl_t                                  frame_ctrl_i,
-    input  band_cfg_t    [NumBands-1:0]                  cfg_i,
-    input  blank_out_t   [NumBands-1:0]                  in_i,
-    output notch_out_t   [NumBands-1:0]                  out_o,
-    output notch_event_t                                 event_o,
-    output logic         [NumBands-1:0][NumSections-1:0] engaged_o,
-    output notch_stats_t [NumBands-1:0]                  stats_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           frame_i,
+    input  index_t                                         frame_index_i,
+    input  frame_ctrl_t                                    frame_ctrl_i,
+    input  band_cfg_t      [NumBands-1:0]                  cfg_i,
+    input  blank_out_t     [NumBands-1:0]                  in_i,
+    output notch_out_t     [NumBands-1:0]                  out_o,
+    output notch_event_t                                   event_o,
+    output logic           [NumBands-1:0][NumSections-1:0] engaged_o,
+    output first_section_t [NumBands-1:0]                  first_o,
+    output notch_stats_t   [NumBands-1:0]                  stats_o
 );
 
   // the event base follows the first visit of a frame to the stage before the engage decision
   localparam int unsigned BaseDelay = 7;
   localparam int unsigned EventOffset = Latency + 1 - NotchLag;
+
+  localparam int unsigned CoefRound = ZeroFrac - 16;
 
   typedef logic [1:0] position_t;
 
@@ -33,6 +36,17 @@ module cph_aj_notch
   localparam int unsigned TagWidth = $bits(tag_t);
   localparam band_t LastBand = band_t'(NumBands - 1);
   localparam position_t LastPosition = position_t'(NumSections - 1);
+
+  function automatic logic signed [ZeroProductWidth-1:0] round_coef(
+      logic signed [ZeroWidth-1:0] value);
+    logic signed [ZeroWidth-CoefRound:0] rounded;
+    rounded = (ZeroWidth - CoefRound + 1)'(value >>> CoefRound) +
+        $signed((ZeroWidth - CoefRound + 1)'(value[CoefRound-1]));
+    if (rounded[ZeroWidth-CoefRound] == rounded[ZeroWidth-CoefRound-1]) begin
+      return rounded[ZeroProductWidth-1:0];
+    end
+    return {rounded[ZeroWidth-CoefRound], {(ZeroProductWidth - 1) {!rounded[ZeroWidth-CoefRound]}}};
+  endfunction
 
   // section state, written back by the datapath only
   // The fields sit in flops rather than a register file, because they are written back at four
@@ -299,6 +313,43 @@ module cph_aj_notch
   assign event_o = event_q;
   assign stats_o = stats_q;
 
+  // section 0 handed to the blanker
+  // Each part loads one cycle after its write-back, so the rounding has a cycle of its own. The
+  // blanker of the next frame reads z and en while they still hold this frame's values.
+  first_section_t [NumBands-1:0] first_q;
+  logic           [NumBands-1:0] first_zero_load_q;
+  logic           [NumBands-1:0] first_en_load_q;
+  logic                          hist_parity_q;
+  logic                          engage_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q           <= '0;
+      first_zero_load_q <= '0;
+      first_en_load_q   <= '0;
+      hist_parity_q     <= 1'b0;
+      engage_parity_q   <= 1'b0;
+    end else begin
+      hist_parity_q   <= hist_tag.parity;
+      engage_parity_q <= engage_tag.parity;
+      for (int n = 0; n < NumBands; n++) begin
+        first_zero_load_q[n] <= hist_valid && hist_tag.section == section_t'(n * NumSections);
+        first_en_load_q[n]   <= engage_valid && engage_tag.section == section_t'(n * NumSections);
+        if (first_zero_load_q[n]) begin
+          first_q[n].z.i      <= round_coef(zero_q[n*NumSections].i);
+          first_q[n].z.q      <= round_coef(zero_q[n*NumSections].q);
+          first_q[n].z_parity <= hist_parity_q;
+        end
+        if (first_en_load_q[n]) begin
+          first_q[n].en        <= en_q[n*NumSections];
+          first_q[n].en_parity <= engage_parity_q;
+        end
+      end
+    end
+  end
+
+  assign first_o = first_q;
+
   for (genvar n = 0; n < NumBands; n++) begin : g_band
     for (genvar k = 0; k < NumSections; k++) begin : g_section
       assign engaged_o[n][k] = en_q[n*NumSections+k];
@@ -308,8 +359,7 @@ module cph_aj_notch
   logic unused;
   assign unused = ^{frame_ctrl_i.commit, frame_ctrl_i.load_gain, frame_ctrl_i.window_restart,
                     frame_ctrl_i.window_shift,
-                    hist_tag.parity, out_tag.window_last, aout_tag.window_last, aout_tag.parity,
-                    engage_tag.parity};
+                    out_tag.window_last, aout_tag.window_last, aout_tag.parity};
 
   // frame and write-back checks
 `ifndef SYNTHESIS
@@ -345,6 +395,10 @@ module cph_aj_notch
       out_buffer_free,
       frame_i && out_valid && out_tag.position == LastPosition |-> out_tag.parity == parity_q)
   `CPH_ASSERT(one_event_per_cycle, !(engage_event && release_event))
+  `CPH_ASSERT(first_en_after_zero, first_zero_load_q != '0 |-> ##4 first_en_load_q == $past
+                                   (first_zero_load_q, 4))
+  `CPH_ASSERT(first_parts_same_frame, first_en_load_q != '0 |-> engage_parity_q == $past
+                                      (hist_parity_q, 4))
   `CPH_ASSERT_KNOWN(event_valid_known, event_o.valid)
   `CPH_ASSERT_KNOWN(engaged_known, engaged_o)
 

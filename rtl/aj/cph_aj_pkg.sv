@@ -94,6 +94,19 @@ package cph_aj_pkg;
     logic blank;
   } notch_out_t;
 
+  // section 0 of a band as handed to the blanker, with the parity of the frame that wrote each part
+  typedef struct packed {
+    logic signed [ZeroProductWidth-1:0] i;
+    logic signed [ZeroProductWidth-1:0] q;
+  } rounded_zero_t;
+
+  typedef struct packed {
+    rounded_zero_t z;
+    logic en;
+    logic z_parity;
+    logic en_parity;
+  } first_section_t;
+
   typedef struct packed {
     notch_iq_t sample;
     logic blank;
@@ -156,11 +169,11 @@ package cph_aj_pkg;
           dc_en: 1'b1
       },
       dc_shift: 5'd16,
-      factor: 8'h50,
+      factor: 8'h38,
       fixed_threshold: 12'd2000,
       floor_shift: 4'd8,
-      pre: 4'd2,
-      post: 8'd8,
+      pre: 4'd8,
+      post: 8'd40,
       max_run: 16'd1024,
       pole_shift: 4'd6,
       mu_shift: 4'd10,

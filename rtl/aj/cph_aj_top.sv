@@ -42,6 +42,8 @@ module cph_aj_top
   in_stats_t    [   NumBands-1:0]               in_stats;
   blank_out_t   [   NumBands-1:0]               blank_out;
   logic         [   NumBands-1:0]               continuous;
+  logic         [   NumBands-1:0]               post_active;
+  first_section_t [NumBands-1:0]                first;
   blank_stats_t [   NumBands-1:0]               blank_stats;
   notch_out_t   [   NumBands-1:0]               notch_out;
   notch_event_t                                 notch_event;
@@ -69,6 +71,7 @@ module cph_aj_top
       .adc_i         (adc),
       .cfg_i         (cfg),
       .frame_ctrl_i  (frame_ctrl),
+      .post_active_i (post_active),
       .frame_o       (frame),
       .frame_index_o (frame_index),
       .overrun_o     (overrun),
@@ -85,7 +88,9 @@ module cph_aj_top
       .cfg_i       (cfg),
       .sample_i    (in_sample),
       .clipped_i   (in_clipped),
+      .first_i     (first),
       .out_o       (blank_out),
+      .post_active_o(post_active),
       .continuous_o(continuous),
       .stats_o     (blank_stats)
   );
@@ -101,6 +106,7 @@ module cph_aj_top
       .out_o        (notch_out),
       .event_o      (notch_event),
       .engaged_o    (engaged),
+      .first_o      (first),
       .stats_o      (notch_stats)
   );
 
