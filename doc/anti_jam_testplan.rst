@@ -276,6 +276,13 @@ Stream tests
        and L5, with section 0 disabled, engages section 1 on its CW at once. Checked as in
        ``aj::test_notch_at_reset_settings``.
      - Notch cascade
+   * - ``aj::test_pulses_on_an_engaged_notch``
+     - pulse pairs at peak J/N 30 dB from sample 4,600 over 20 LSB of noise and a DC offset, at the
+       reset settings with ``dc_shift`` 10. On L1 they ride a CW at J/N 32 dB that section 0 has taken
+       at sample 4,096, and are blanked and counted on the prediction error. On L2 the same CW with
+       section 0 disabled keeps them under the threshold, and nothing is blanked. L5 has no CW and a
+       fixed threshold of 150. Outputs and the statistics sets of 1,024-sample windows are bit-exact.
+     - Pulse blanker, DC removal
 
 Random tests
 ------------

@@ -314,7 +314,7 @@ module cph_aj_blank
 
   // P5: thresholds, run bound, hit and pulse start
   band_t                    band5;
-  band_cfg_t                cfg5;
+  band_cfg_t                hit_cfg;
   logic      [RunWidth-1:0] max_run;
   logic                     over_now;
   logic                     over_twice;
@@ -328,22 +328,22 @@ module cph_aj_blank
   logic                     frozen;
   logic                     pulse_start;
 
-  assign band5 = tag_q[5].band;
-  assign cfg5 = cfg_q[band5];
-  assign max_run = (cfg5.max_run < MaxRunMin) ? MaxRunMin : cfg5.max_run;
+  assign band5   = tag_q[5].band;
+  assign hit_cfg = cfg_q[band5];
+  assign max_run = (hit_cfg.max_run < MaxRunMin) ? MaxRunMin : hit_cfg.max_run;
 
   always_comb begin
-    if (cfg5.ctrl.fixed_mode) begin
-      over_now   = level_q > cfg5.fixed_threshold;
-      over_twice = {1'b0, level_q} > {cfg5.fixed_threshold, 1'b0};
+    if (hit_cfg.ctrl.fixed_mode) begin
+      over_now   = level_q > hit_cfg.fixed_threshold;
+      over_twice = {1'b0, level_q} > {hit_cfg.fixed_threshold, 1'b0};
     end else begin
       over_now   = ProductWidth'({level_q, (FloorFrac + FactorFrac)'(0)}) > product4_q;
       over_twice = ProductWidth'({level_q, (FloorFrac + FactorFrac - 1)'(0)}) > product4_q;
     end
 
     // adaptive mode needs this and the last sample over the threshold
-    over     = over_now && (cfg5.ctrl.fixed_mode || over_last_q[band5]);
-    raw      = cfg5.ctrl.blank_en && (over || (cfg5.ctrl.clip_blank && clipped4_q));
+    over     = over_now && (hit_cfg.ctrl.fixed_mode || over_last_q[band5]);
+    raw      = hit_cfg.ctrl.blank_en && (over || (hit_cfg.ctrl.clip_blank && clipped4_q));
     run_plus = {1'b0, run_q[band5]} + (RunWidth + 1)'(1);
     hit      = raw && (run_plus < {1'b0, max_run});
     reseed   = raw && (run_plus == {1'b0, max_run});
@@ -352,7 +352,7 @@ module cph_aj_blank
       run_next = hit ? RunWidth'(run_plus) : max_run;
     end
     frozen      = hit || (post_entry_q[band5] != '0);
-    strong_hit  = hit && (over_twice || (cfg5.ctrl.clip_blank && clipped4_q));
+    strong_hit  = hit && (over_twice || (hit_cfg.ctrl.clip_blank && clipped4_q));
     pulse_start = strong_hit && (holdoff_q[band5] == '0);
   end
 
@@ -376,20 +376,20 @@ module cph_aj_blank
 
   // P6: predictor, floor and pulse count
   band_t                       band6;
-  band_cfg_t                   cfg6;
+  band_cfg_t                   update_cfg;
   logic       [ShiftWidth-1:0] pole_shift;
   predictor_t                  predictor_next;
   logic       [FloorWidth-1:0] floor_next;
   logic       [          31:0] pulse_next;
 
   assign band6 = tag_q[6].band;
-  assign cfg6  = cfg_q[band6];
+  assign update_cfg = cfg_q[band6];
 
   always_comb begin
-    pole_shift = cfg6.pole_shift;
-    if (cfg6.pole_shift == '0) begin
+    pole_shift = update_cfg.pole_shift;
+    if (update_cfg.pole_shift == '0) begin
       pole_shift = ShiftWidth'(1);
-    end else if (cfg6.pole_shift > ShiftWidth'(MaxPoleShift)) begin
+    end else if (update_cfg.pole_shift > ShiftWidth'(MaxPoleShift)) begin
       pole_shift = ShiftWidth'(MaxPoleShift);
     end
     predictor_next.i = saturate_predictor(
@@ -398,7 +398,7 @@ module cph_aj_blank
         PredictorSumWidth'(feedback5_q.q) + PredictorSumWidth'(error_q.q >>> pole_shift));
   end
 
-  assign floor_next = floor_q[band6] + FloorWidth'(floor_diff_q >>> cfg6.floor_shift);
+  assign floor_next = floor_q[band6] + FloorWidth'(floor_diff_q >>> update_cfg.floor_shift);
   assign pulse_next = (window_restart_q[band6] ? '0 : pulse_count_q[band6]) + 32'(pulse_start_q);
 
   // P7: the rounded predictor for the next frame
@@ -455,11 +455,11 @@ module cph_aj_blank
 
       if (tag_q[5].valid) begin
         hit_line_q[band5] <= {hit_line_q[band5][LineDepth-2:0], hit};
-        if (cfg5.ctrl.blank_en) begin
+        if (hit_cfg.ctrl.blank_en) begin
           run_q[band5]       <= run_next;
           over_last_q[band5] <= over_now;
           if (hit) begin
-            post_entry_q[band5] <= cfg5.post;
+            post_entry_q[band5] <= hit_cfg.post;
           end else if (post_entry_q[band5] != '0) begin
             post_entry_q[band5] <= post_entry_q[band5] - ExtendWidth'(1);
           end
@@ -477,12 +477,12 @@ module cph_aj_blank
         if (window_last_q[band6]) begin
           stats_q[band6].pulses <= pulse_next;
         end
-        if (cfg6.ctrl.blank_en) begin
+        if (update_cfg.ctrl.blank_en) begin
           predictor_q[band6] <= predictor_next;
         end
         if (reseed_q) begin
           floor_q[band6] <= floor_seed_q;
-        end else if (cfg6.ctrl.blank_en && !cfg6.ctrl.fixed_mode && !frozen_q) begin
+        end else if (update_cfg.ctrl.blank_en && !update_cfg.ctrl.fixed_mode && !frozen_q) begin
           floor_q[band6] <= floor_next;
         end
       end
@@ -585,7 +585,7 @@ module cph_aj_blank
   `CPH_ASSERT(FrameSpacing, frame_i |-> frame_history_q == '0)
   `CPH_ASSERT(OneBandEntering, $onehot0({step_q[5], step_q[3], step_q[1]}))
   `CPH_ASSERT(MultiplierShared, !(entry_tag.valid && tag_q[1].valid))
-  `CPH_ASSERT(HitOnlyEnabled, tag_q[5].valid && hit |-> cfg5.ctrl.blank_en)
+  `CPH_ASSERT(HitOnlyEnabled, tag_q[5].valid && hit |-> hit_cfg.ctrl.blank_en)
 
   // the blanker reads section 0 as the notch wrote it back in the frame before
   `CPH_ASSERT(FirstZeroOfLastFrame,
@@ -600,7 +600,7 @@ module cph_aj_blank
   `CPH_COVER(PredictionErrorUsed, tag_q[4].valid && cancel)
 
   logic unused_ctrl;
-  assign unused_ctrl = ^{frame_ctrl_i.load_gain, frame_ctrl_i.window_shift, cfg5, cfg6, tag_q[2],
+  assign unused_ctrl = ^{frame_ctrl_i.load_gain, frame_ctrl_i.window_shift, hit_cfg, update_cfg, tag_q[2],
                          tag_q[3].valid, tag_q[3].parity, tag_q[5].parity, tag_q[6].parity,
                          tag_q[7].parity};
 

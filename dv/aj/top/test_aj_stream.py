@@ -635,3 +635,48 @@ async def test_notch_cascade_order(dut):
     check_live_reads(run, expected, problems)
     bench.check_tb(problems)
     check(problems, bench.log)
+
+
+@cocotb.test()
+async def test_pulses_on_an_engaged_notch(dut):
+    """Pulses on a CW that section 0 has taken, on the CW without section 0, and in fixed mode; bit-exact."""
+    bench = Bench(dut, seed=23)
+    await bench.start()
+    await bench.write(REG["STATS_WINDOW"], 10)
+    await configure(bench, [dict(dc_shift=10, gain=150), dict(dc_shift=10, gain=150, notch_en=6),
+                            dict(dc_shift=10, gain=150, fixed_mode=1, fixed_threshold=150)])
+    count = 10000
+    sigma = 20.0
+    pulses_on = 4600
+    signals = []
+    for band in range(3):
+        pulses, _, _ = sig.dme_pulses(count, 30, sigma, 40 + band, pair_rate=40000)
+        pulses[:pulses_on] = 0.0
+        tone = sig.cw(count, 32, 2e6, sigma, phase=0.3 * band) if band < 2 else 0.0
+        signals.append(tone + pulses + sig.thermal_noise(count, sigma, 50 + band) + complex(40, -25))
+    adc_i, adc_q = sig.adc_bands(signals)
+    gaps = np.where(np.arange(count) % 3 == 0, 10, 9)
+    start = bench.now() + 60
+    planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start))
+    problems = []
+
+    # L1 blanks and counts the pulses on its prediction error, L2 measures them against the CW and
+    # blanks none, and L5 counts them in fixed mode
+    engaged = [e.frame for e in planned.events if (e.band, e.section, e.engage) == (0, 0, True)]
+    if not engaged or engaged[0] >= pulses_on:
+        problems.append(f"section 0 of L1 engages at frames {engaged}, not before the pulses")
+    counted = [sum(s.bands[band].pulses for s in planned.stats) for band in range(3)]
+    blanked = [sum(s.bands[band].blanked for s in planned.stats) for band in range(3)]
+    if counted[0] == 0 or counted[2] == 0 or blanked[1] != 0:
+        problems.append(f"pulses counted {counted} and samples blanked {blanked} in the stimulus")
+
+    latches = latch_cycles(planned)
+    run = bench.prepare(adc_i, adc_q, gaps, start, stats_commands(latches))
+    await bench.arm(run)
+    await bench.finish(run)
+    expected = bench.expect(run)
+    bench.check_commands(run.commands, problems)
+    bench.check_outputs(run, expected, problems)
+    check_stats(run, expected, problems)
+    bench.check_tb(problems)
+    check(problems, bench.log)
