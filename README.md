@@ -160,8 +160,7 @@ and 200 dumps of 1 ms, with C/A PRNs 1 to 4 or L5 PRNs 1 and 2 at 45 dB-Hz in no
 component at the ADC. The loss is the mean over the satellites of the ratio of prompt SNRs against
 the same signal and noise through the block with the blanker and the notches off, because a single CW
 falls on one 1 kHz line of the code, whose power differs from the sinc^2 envelope by several dB. The
-RTL ran the first 20,000 samples of every case and matched the model on every output sample until the
-blanker change of the model, which the RTL does not have yet. The CW
+RTL ran the first 20,000 samples of every case and matched the model on every output sample. The CW
 cases use `m` = 6, `mu_shift` = 14, `engage_ratio` = 0x13 and `release_ratio` = 0x11 (`mu_shift` = 12
 where the CW switches on), with the blanker off where only CW is present. The pulse and
 no-interference cases use the reset values.
@@ -179,8 +178,8 @@ no-interference cases use the reset values.
 | CW at J/N 40 dB and pulse pairs at 60 dB on L5 | at most 2.5 dB, notch engaged through every blank | 1.58 dB, section 0 engaged through every measured dump, no event after settling | model | `make test`, `dv/aj/targets` test_cw_and_pulses |
 | notch shift, 1-chip spacing | within 10% or 1 ns of the prediction | engine: 87.1 ns against 64.5 ns (C/A, 0.5 MHz) and -2.87 ns against 0.40 ns (C/A, 2 MHz) (missed); model: 91.0 ns against 64.5 ns (C/A, 0.5 MHz, missed), -0.52 ns against 0.40 ns (C/A, 2 MHz) and -2.76 ns against -2.20 ns (L5, 1 MHz) | RTL with the engine, model | `make test`, `dv/aj/system` test_notch_shift_500khz, test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model |
 | tracking through a CW at J/N 40 dB on L1 | lock held, reported C/N0 against the interference-free channel | lock held on every TIC outside the switch-on, 0.36 dB (0.5 MHz) and -0.13 dB (2 MHz) | RTL with the engine | `make test`, `dv/aj/system` test_track_through_cw |
-| synthesis of the anti-jam block | 360 MHz at the slow corner | 103,310 cells, 13,998 µm² (notch 50,229, regs 15,272, quant 14,676, blank 11,880, in 11,248), worst setup slack -344.5 ps at WC before `repair_design`, on the unbuffered fanout of `penable_i` into the read-data flops of `cph_aj_regs`, +968.5 ps at WC after `repair_design` and +1,344.7 ps at BC, before placement | RTL | `make synth-aj` |
-| RTL against the model | every output sample of every case | 32 cases of 20,000 samples, all bit-exact with the model before its blanker change; not run since (see known issues) | RTL | `make test`, `dv/aj/targets` test_rtl_matches_model |
+| synthesis of the anti-jam block | 360 MHz at the slow corner | 108,270 cells, 14,879 µm² (notch 49,166, blank 18,004, regs 15,517, quant 14,543, in 11,035), worst setup slack -160.4 ps at WC before `repair_design`, on the unbuffered fanout of `penable_i` into the read-data flops of `cph_aj_regs`, +910.4 ps at WC after `repair_design` and +1,490.5 ps at BC, before placement | RTL | `make synth-aj` |
+| RTL against the model | every output sample of every case | 32 cases of 20,000 samples, all bit-exact | RTL | `make test`, `dv/aj/targets` test_rtl_matches_model |
 
 The system test runs `cph_aj_top` into `cph_top` for 200,000 samples (about 200 s of simulation after a
 build of about five minutes). It tracks C/A at its real chip rate on a 40-chip code, so that the
@@ -207,9 +206,8 @@ RTL runs in parallel).
 | Anti-jam: one CW at 0.5 MHz and J/N 50 dB leaves 1.99 dB of C/N0 loss on C/A against 1.5 dB | the zero, which keeps adapting, leaves a residual that lands on the C/A spectrum peak; the best firmware setting found (`mu_shift` 14) gives 1.99 dB, and about 2.5 dB at 13 (`dv/aj/targets` test_one_cw, expected failure) |
 | Anti-jam: with the mitigation off, a CW at J/N 20 dB costs 6.26 dB at 2 MHz and 6.79 dB at 18 MHz against 4.85 and 3.36 dB from the formula | the gain loop scales the CW into the 4-bit range and the noise falls to about 0.3 LSB, so the requantization adds 1.4 to 3.4 dB that the formula leaves out (test_one_cw_mitigation_off, expected failure) |
 | Anti-jam: a CW swept at 1 MHz per ms costs 3.25 dB against 3 dB | the zero lags the sweep; about 3.6 dB at `mu_shift` 13 (test_swept_cw, expected failure) |
-| Anti-jam: the RTL does not yet have the blanker of the specification | the specification and the model now compare the prediction error against section 0's zero once it is engaged, need two samples in a row over the threshold in adaptive mode, count pulses on twice the threshold, hold the DC estimate while the post counter runs, and reset `factor`, `pre` and `post` to 0x38, 8 and 40; until `cph_aj_blank`, `cph_aj_in`, `cph_aj_pkg` and the notch's read port follow, `dv/aj/targets` test_rtl_matches_model and the `dv/aj/top` tests that compare with the model fail |
 | Anti-jam: the notch shift differs from the specification's prediction | the prediction uses the frozen response of the engaged zeros, but the zero keeps adapting to the signal and noise near the CW, which changes the response: 87.1 ns measured by the engine against 64.5 ns at 0.5 MHz (91.0 ns in the model on the full code; 78 ns at `mu_shift` 15 and 167 ns at 12), and -2.87 ns against 0.40 ns at 2 MHz on the 40-chip code of the system test (-0.52 ns in the model on the full code) (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) |
 | Anti-jam: its 30 planted faults (m31 to m60) are drawn and committed but are not yet run by `make mutants` in CI | each one builds the anti-jam top in Verilator and runs its 25 top-level tests, about four minutes on this machine; the nine that were run outside CI (m31 to m39, `dv/mutants/run.sh m31 ...`) were all killed except m38, which writes a zero as `1'b0` instead of `'0` and is equivalent (its eqy check is in `dv/mutants/equiv`, not yet run) |
-| Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +968.5 ps, and no layout of the block was run (`make synth-aj`) |
+| Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +910.4 ps, and no layout of the block was run (`make synth-aj`) |
 | `.ci/run` takes about an hour on this machine's eight cores, against an aim of half an hour | the anti-jam target and system folders add about 8 minutes each to `make test` and again to `make coverage`, which runs every test folder a second time; measured on this revision with the machine otherwise idle after the first half |
 | Anti-jam: pytest expected failures show as skipped in the `make test` summary | `dv/aj/targets` marks its known failures as strict pytest xfails, which the junit results report as skipped |
