@@ -21,7 +21,8 @@ module cph_aj_notch
   localparam int unsigned BaseDelay = 7;
   localparam int unsigned EventOffset = Latency + 1 - NotchLag;
 
-  localparam int unsigned CoefRound = ZeroFrac - 16;
+  localparam int unsigned CoefFrac = 16;
+  localparam int unsigned CoefRound = ZeroFrac - CoefFrac;
 
   typedef logic [1:0] position_t;
 
