@@ -195,7 +195,8 @@ Anti-jam front end
 ------------------
 
 The plan of the anti-jam front end was reviewed in the same way before its design work, working
-ordinary operation, limits, errors, mode changes and the budgets. Test names follow the folders of
+ordinary operation, limits, errors, mode changes and the budgets. AJ6 and AJ7 came later, from the
+target runs of the model against the first design. Test names follow the folders of
 ``dv/aj``: ``aj-model`` (``dv/aj/model``), ``aj-top`` (``dv/aj/top``), ``aj-targets``
 (``dv/aj/targets``) and ``aj-system`` (``dv/aj/system``).
 
@@ -233,3 +234,13 @@ ordinary operation, limits, errors, mode changes and the budgets. Test names fol
      - medium
      - The mitigation-off loss is checked against the formula, with the 10 dB floor only where the formula exceeds 11 dB. The switch-on power is taken after the notches and before the gain. The blanked count is bounded from the pulse envelope, a 1.5 dB limit applies at the default settings, and the pulse count has a hold-off of 32 samples.
      - ``aj-targets::test_one_cw_mitigation_off``, ``aj-targets::test_cw_switch_on``, ``aj-targets::test_pulse_pairs``, ``aj-model::test_pulse_holdoff``
+   * - AJ6
+     - L5 with a CW at J/N 40 dB and DME pulse pairs at 60 dB. The blanker sits ahead of the notches, so its floor settled on the CW envelope and only pulse samples above the threshold factor times the CW were blanked. The rest of every pulse reached the sections and the output (9.40 dB of loss), and the sections engaged and released 987 times.
+     - high
+     - Once section 0 is engaged the blanker compares the prediction error through a copy of section 0's filter, with its zero and engage bit from the previous frame, in place of the raw envelope, so the CW no longer raises the floor. LATENCY and the look-ahead are unchanged.
+     - ``aj-targets::test_cw_and_pulses``, ``aj-top::test_pulses_on_an_engaged_notch``, ``aj-model::test_pulse_on_an_engaged_cw_is_blanked_against_the_noise``, ``aj-model::test_pulse_on_a_cw_without_section_0_is_measured_against_the_cw``
+   * - AJ7
+     - Pulse pairs on L5 at the reset values. With a look-ahead of two samples, eight samples of post-extension and a factor of five, the Gaussian edges below the threshold passed (1.76 to 2.26 dB of loss), noise on a slow edge counted one pulse twice at 30 dB, and clipped pulses dragged the DC estimate by about 2 LSB.
+     - medium
+     - An adaptive hit needs two samples in a row over the threshold, pulses are counted on twice the threshold, the DC estimate holds while the post counter runs, and the reset values are ``factor`` 0x38, ``pre`` 8 and ``post`` 40.
+     - ``aj-targets::test_pulse_pairs``, ``aj-targets::test_no_interference``, ``aj-model::test_adaptive_hit_needs_two_samples_over``, ``aj-model::test_pulse_counted_over_twice_the_threshold``, ``aj-model::test_dc_holds_while_the_post_counter_runs``
