@@ -206,6 +206,7 @@ RTL runs in parallel).
 | Anti-jam: one CW at 0.5 MHz and J/N 50 dB leaves 1.99 dB of C/N0 loss on C/A against 1.5 dB | the zero, which keeps adapting, leaves a residual that lands on the C/A spectrum peak; the best firmware setting found (`mu_shift` 14) gives 1.99 dB, and about 2.5 dB at 13 (`dv/aj/targets` test_one_cw, expected failure) |
 | Anti-jam: with the mitigation off, a CW at J/N 20 dB costs 6.26 dB at 2 MHz and 6.79 dB at 18 MHz against 4.85 and 3.36 dB from the formula | the gain loop scales the CW into the 4-bit range and the noise falls to about 0.3 LSB, so the requantization adds 1.4 to 3.4 dB that the formula leaves out (test_one_cw_mitigation_off, expected failure) |
 | Anti-jam: a CW swept at 1 MHz per ms costs 3.25 dB against 3 dB | the zero lags the sweep; about 3.6 dB at `mu_shift` 13 (test_swept_cw, expected failure) |
+| Anti-jam: once section 0 is engaged, a pulse can leave the blanker hitting for good | while a sample is a hit, the blanker's copy of section 0 is fed its own prediction, which shrinks by the zero's magnitude on every sample, so after a long pulse on a strong zero (|z0| near 0.994) the prediction falls short of the CW and every following sample is a hit; the two-sample rule drops a sample now and then, which restarts the run count, so `max_run` never ends it. Shown on the model with a CW at J/N 25 dB at 2 MHz, 30 dB pulses, `pow_shift` 6 and `min_dwell` 256 (L1 blanked 1,024 of 1,024 samples in every window); not seen at the reset values or in the target cases, and no test covers it yet |
 | Anti-jam: the notch shift differs from the specification's prediction | the prediction uses the frozen response of the engaged zeros, but the zero keeps adapting to the signal and noise near the CW, which changes the response: 87.1 ns measured by the engine against 64.5 ns at 0.5 MHz (91.0 ns in the model on the full code; 78 ns at `mu_shift` 15 and 167 ns at 12), and -2.87 ns against 0.40 ns at 2 MHz on the 40-chip code of the system test (-0.52 ns in the model on the full code) (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) |
 | Anti-jam: its 30 planted faults (m31 to m60) are drawn and committed but are not yet run by `make mutants` in CI | each one builds the anti-jam top in Verilator and runs its 25 top-level tests, about four minutes on this machine; the nine that were run outside CI (m31 to m39, `dv/mutants/run.sh m31 ...`) were all killed except m38, which writes a zero as `1'b0` instead of `'0` and is equivalent (its eqy check is in `dv/mutants/equiv`, not yet run) |
 | Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +910.4 ps, and no layout of the block was run (`make synth-aj`) |
