@@ -116,7 +116,8 @@ for pair in $(foreach dir,$(TEST_DIRS),$(dir):$(call test_name,$(dir))); do \
       match($$0, /classname="[^"]*"/); cls=substr($$0, RSTART+11, RLENGTH-12); \
       match($$0, / name="[^"]*"/); tn=substr($$0, RSTART+7, RLENGTH-8); \
       split($$0, parts, "</testcase>"); body=parts[1]; \
-      st="pass"; if (body ~ /<failure|<error/) st="FAIL"; else if (body ~ /<skipped/) st="skipped"; \
+      st="pass"; if (body ~ /<failure|<error/) st="FAIL"; \
+      else if (body ~ /<skipped[^>]*type="pytest.xfail"/) st="expected-fail"; else if (body ~ /<skipped/) st="skipped"; \
       print cls "." tn "\t" st }' $$f; done); \
   if [ -z "$$rows" ]; then \
     printf '%-52s %s\n' "$$name (no results)" "FAIL (exit $$rc)"; failed=$$((failed+1)); status=1; continue; \
@@ -125,11 +126,11 @@ for pair in $(foreach dir,$(TEST_DIRS),$(dir):$(call test_name,$(dir))); do \
   while IFS=$$'\t' read -r test st; do \
     if [ "$$st" = pass ] && grep -qF -e "$$test passed: failed as expected" -e "$$test passed: errored as expected" \
         -e "$$test xfailed: failed as expected" -e "$$test xfailed: errored as expected" $$out.log; then \
-      st=expected-fail; known=$$((known+1)); \
+      st=expected-fail; \
     fi; \
     case $$st in \
       pass) passed=$$((passed+1));; \
-      expected-fail) ;; \
+      expected-fail) known=$$((known+1));; \
       skipped) skipped=$$((skipped+1));; \
       *) failed=$$((failed+1)); dirfail=1; status=1;; \
     esac; \

@@ -212,4 +212,3 @@ RTL runs in parallel).
 | Anti-jam: its 30 planted faults (m31 to m60) are drawn and committed but are not yet run by `make mutants` in CI | each one builds the anti-jam top in Verilator and runs its 25 top-level tests, about four minutes on this machine; the nine that were run outside CI (m31 to m39, `dv/mutants/run.sh m31 ...`) were all killed except m38, which writes a zero as `1'b0` instead of `'0` and is equivalent (its eqy check is in `dv/mutants/equiv`, not yet run) |
 | Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +968.5 ps, and no layout of the block was run (`make synth-aj`) |
 | `.ci/run` takes about an hour on this machine's eight cores, against an aim of half an hour | the anti-jam target and system folders add about 8 minutes each to `make test` and again to `make coverage`, which runs every test folder a second time; measured on this revision with the machine otherwise idle after the first half |
-| Anti-jam: pytest expected failures show as skipped in the `make test` summary | `dv/aj/targets` marks its known failures as strict pytest xfails, which the junit results report as skipped |
