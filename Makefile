@@ -146,23 +146,90 @@ echo "test: $$passed passed, $$failed failed, $$skipped skipped"; \
 exit $$status
 endef
 
-test: $(addprefix run-test-,$(TEST_NAMES))
+# the longest folders go first, so that make starts them before the short ones
+LONG_TESTS ?= loop aj-system top track aj-targets acq
+TEST_ORDER = $(foreach name,$(LONG_TESTS),$(filter $(name),$(TEST_NAMES))) $(filter-out $(LONG_TESTS),$(TEST_NAMES))
+
+test: $(addprefix run-test-,$(TEST_ORDER))
 	@test -n "$(strip $(TEST_DIRS))" || { echo "test: no test directory under dv/unit or dv/top"; exit 1; }
 	@$(summarize_tests)
 
+# every folder runs once with coverage collection on, and make coverage reports from those runs
+COVERAGE ?= 1
+
+# the longest folders run in shards on one build, which the folder keeps in $(BUILD_DIR)/sim_build.
+# A shard runs a comma-separated list of tests, and the last shard (rest) runs every test that no
+# list names.
+SHARDS_loop ?= test_jitter_ca test_jitter_l5 test_coherent_ca_20ms test_coherent_ca_5ms,test_coherent_l5_10ms \
+  test_coherent_l5_20ms test_cn0_estimator
+SHARDS_acq ?= test_full_search test_detection_rate
+SHARDS_track ?= test_long_coherent_ca test_handover_ca,test_handover_l5_l2c
+SHARDS_aj-system ?= test_track_through_cw test_notch_shift_500khz
+
+comma := ,
+space := $(subst ,, )
+shard_id = $(firstword $(subst $(comma), ,$(1)))
+shard_ids = $(foreach spec,$(SHARDS_$(1)),$(call shard_id,$(spec))) rest
+shard_names = $(subst $(comma),|,$(subst $(space),$(comma),$(strip $(1))))
+
+# cocotb's makefile puts the filter on a shell line unquoted, so the filter carries its own quotes
+shard_filter = '$(if $(filter rest,$(2)),^(?!.*\.($(call shard_names,$(SHARDS_$(1))))\b),\.($(call shard_names,$(2)))\b)'
+
 define test_rule
-run-test-$(call test_name,$(1)):
-	@mkdir -p $(BUILD_DIR)/test/$(call test_name,$(1))
-	@touch $(BUILD_DIR)/test/$(call test_name,$(1)).stamp
-	@echo "test $(call test_name,$(1)): started"
-	@rm -f $(BUILD_DIR)/test/$(call test_name,$(1))/results.xml
-	+@rc=0; NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 COCOTB_RESULTS_FILE=$(BUILD_DIR)/test/$(call test_name,$(1))/results.xml \
-	  $(MAKE) --no-print-directory -C $(1) BUILD_DIR=$(BUILD_DIR)/test/$(call test_name,$(1)) \
-	    > $(BUILD_DIR)/test/$(call test_name,$(1)).log 2>&1 || rc=$$$$?; \
-	  echo $$$$rc > $(BUILD_DIR)/test/$(call test_name,$(1)).rc; \
-	  echo "test $(call test_name,$(1)): finished, exit $$$$rc"
+run-test-$(2):
+	@mkdir -p $(BUILD_DIR)/test/$(2)
+	@touch $(BUILD_DIR)/test/$(2).stamp
+	@echo "test $(2): started"
+	@rm -f $(BUILD_DIR)/test/$(2)/results.xml
+	@find $(BUILD_DIR)/test/$(2) -name coverage.dat -delete
+	+@rc=0; NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 COCOTB_RESULTS_FILE=$(BUILD_DIR)/test/$(2)/results.xml \
+	  $(MAKE) --no-print-directory -C $(1) COVERAGE=$(COVERAGE) BUILD_DIR=$(BUILD_DIR)/test/$(2) \
+	    > $(BUILD_DIR)/test/$(2).log 2>&1 || rc=$$$$?; \
+	  echo $$$$rc > $(BUILD_DIR)/test/$(2).rc; \
+	  echo "test $(2): finished, exit $$$$rc"
 endef
-$(foreach dir,$(TEST_DIRS),$(eval $(call test_rule,$(dir))))
+
+define sharded_rule
+build-test-$(2):
+	@mkdir -p $(BUILD_DIR)/test/$(2)
+	@touch $(BUILD_DIR)/test/$(2).stamp
+	@echo "test $(2): started"
+	@find $(BUILD_DIR)/test/$(2) \( -name 'results*.xml' -o -name coverage.dat \) -delete
+	+@rc=0; $(MAKE) --no-print-directory -C $(1) COVERAGE=$(COVERAGE) BUILD_DIR=$(BUILD_DIR)/test/$(2) \
+	    $(BUILD_DIR)/test/$(2)/sim_build/Vtop > $(BUILD_DIR)/test/$(2)/build.log 2>&1 || rc=$$$$?; \
+	  echo $$$$rc > $(BUILD_DIR)/test/$(2)/build.rc
+
+run-test-$(2): $(foreach id,$(call shard_ids,$(2)),run-test-$(2)~$(id))
+	@cd $(BUILD_DIR)/test/$(2) && cat build.log $(addsuffix .log,$(call shard_ids,$(2))) > ../$(2).log
+	@rc=$$$$(cd $(BUILD_DIR)/test/$(2) && cat $(addsuffix .rc,build $(call shard_ids,$(2))) | awk '$$$$1 != 0 {print; exit}'); \
+	  echo $$$${rc:-0} > $(BUILD_DIR)/test/$(2).rc; \
+	  echo "test $(2): finished, exit $$$${rc:-0}"
+endef
+
+# a shard runs on the folder's build, or records the build's failure
+define shard_rule
+run-test-$(2)~$(3): build-test-$(2)
+	@mkdir -p $(BUILD_DIR)/test/$(2)/$(3)
+	+@rc=$$$$(cat $(BUILD_DIR)/test/$(2)/build.rc); \
+	  if [ $$$$rc = 0 ]; then \
+	    NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 $(MAKE) --no-print-directory -C $(1) COVERAGE=$(COVERAGE) \
+	      BUILD_DIR=$(BUILD_DIR)/test/$(2)/$(3) SIM_BUILD=$(BUILD_DIR)/test/$(2)/sim_build \
+	      "COCOTB_TEST_FILTER=$(call shard_filter,$(2),$(4))" \
+	      $(if $(filter 1,$(COVERAGE)),SIM_ARGS=+verilator+coverage+file+$(BUILD_DIR)/test/$(2)/$(3)/coverage.dat) \
+	      > $(BUILD_DIR)/test/$(2)/$(3).log 2>&1 || rc=$$$$?; \
+	    for test in $(subst $(comma), ,$(filter-out rest,$(4))); do \
+	      grep -qs " name=\"$$$$test\"" $(BUILD_DIR)/test/$(2)/$(3)/results*.xml || \
+	        { echo "shard $(3): no result for $$$$test" >> $(BUILD_DIR)/test/$(2)/$(3).log; rc=1; }; \
+	    done; \
+	  else \
+	    echo "shard $(3) not run, the build failed" > $(BUILD_DIR)/test/$(2)/$(3).log; \
+	  fi; \
+	  echo $$$$rc > $(BUILD_DIR)/test/$(2)/$(3).rc
+endef
+
+$(foreach dir,$(TEST_DIRS),$(eval $(call $(if $(SHARDS_$(call test_name,$(dir))),sharded_rule,test_rule),$(dir),$(call test_name,$(dir)))))
+$(foreach dir,$(TEST_DIRS),$(foreach spec,$(SHARDS_$(call test_name,$(dir))) rest,$(if $(SHARDS_$(call test_name,$(dir))), \
+  $(eval $(call shard_rule,$(dir),$(call test_name,$(dir)),$(call shard_id,$(spec)),$(spec))))))
 
 # formal proofs
 
@@ -204,22 +271,11 @@ COV_DIR ?= $(ROOT)/build/cov
 
 .PHONY: coverage
 
-coverage: $(addprefix cov-test-,$(TEST_NAMES))
+coverage: $(addprefix run-test-,$(TEST_ORDER))
 	@test -n "$(strip $(TEST_DIRS))" || { echo "coverage: no test directory under dv/unit or dv/top"; exit 1; }
+	@mkdir -p $(COV_DIR)
 	@python3 $(ROOT)/dv/cov/report.py --root $(ROOT) --out $(COV_DIR) \
-	  $(addprefix $(COV_DIR)/test/,$(TEST_NAMES))
-
-define cov_rule
-cov-test-$(call test_name,$(1)):
-	@rm -rf $(COV_DIR)/test/$(call test_name,$(1))
-	@mkdir -p $(COV_DIR)/test/$(call test_name,$(1))
-	@echo "coverage $(call test_name,$(1)): started"
-	+@rc=0; NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 $(MAKE) --no-print-directory -C $(1) COVERAGE=1 \
-	    BUILD_DIR=$(COV_DIR)/test/$(call test_name,$(1)) > $(COV_DIR)/test/$(call test_name,$(1)).log 2>&1 || rc=$$$$?; \
-	  echo $$$$rc > $(COV_DIR)/test/$(call test_name,$(1)).rc; \
-	  echo "coverage $(call test_name,$(1)): finished, exit $$$$rc"
-endef
-$(foreach dir,$(TEST_DIRS),$(eval $(call cov_rule,$(dir))))
+	  $(addprefix $(BUILD_DIR)/test/,$(TEST_NAMES))
 
 # synthesis and layout
 

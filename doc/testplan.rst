@@ -10,10 +10,10 @@ FIFOs and invariants of each module in every test.
 A test check shows that the outcome was right when a case occurred. A cover point shows that the
 case did occur. Cover points are ``CPH_COVER`` properties placed with the other assertions of the
 module that owns the signals, and they take the naming style of that module's assertions. They are
-counted in the coverage build (``make coverage``), which merges the Verilator coverage of every test
-folder. The target requires every cover point in ``rtl/`` to be hit at least once, besides 90% line
-and branch coverage. A cover point that is never hit is a gap in the tests. It is closed by a test,
-never by removing the cover point.
+counted by ``make coverage``, which merges the Verilator coverage that every test folder collects
+during its ``make test`` run. The target requires every cover point in ``rtl/`` to be hit at least
+once, besides 90% line and branch coverage. A cover point that is never hit is a gap in the tests.
+It is closed by a test, never by removing the cover point.
 
 Tests are named ``folder::test``, where the folder is ``dv/unit/<folder>``, ``top`` for ``dv/top``
 or ``track`` for ``dv/track``. ``corr::holdoff``, ``code::continuity`` and ``host::ring`` are the

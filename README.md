@@ -74,17 +74,26 @@ with no glue, and it reuses only the engine's common wrappers.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and the L1-only build and on the anti-jam block, waivers in `rtl/lint` |
 | `make elab` | Yosys (slang front end) elaboration of the three builds, failing on a latch, a combinational loop or an undriven or multiply driven net |
-| `make test` | unit tests (`dv/unit/*`), top-level tests (`dv/top`, default and L1-only builds) closed-loop tracking tests (`dv/track`), and the anti-jam block's model, top-level, target and system tests (`dv/aj/*`), cocotb on Verilator with assertions on |
+| `make test` | unit tests (`dv/unit/*`), top-level tests (`dv/top`, default and L1-only builds) closed-loop tracking tests (`dv/track`), and the anti-jam block's model, top-level, target and system tests (`dv/aj/*`), cocotb on Verilator with assertions and coverage collection on |
 | `make formal` | SymbiYosys proofs of chip continuity (`formal/code`), update hold-off (`formal/corr`) and the record path (`formal/ring`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each on a copy of `rtl/` |
-| `make coverage` | line, branch and cover-point coverage of every test folder |
+| `make coverage` | the test runs of `make test`, then line, branch and cover-point coverage merged from their databases |
 | `make synth` | full-size synthesis and timing on ASAP7 at 360 MHz, with cells and area per unit (not in CI) |
 | `make synth-aj` | synthesis and timing of the anti-jam block from `syn/config_aj.mk` (not in CI) |
 | `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators) and `cph_corr` (one engine), one unit at a time, through the OpenROAD flow (not in CI) |
 | `make gate` | the flow's netlist of the whole block at one engine and 32 correlators (`make synth-reduced`) in Icarus: a C/A channel to dump records, and the control outputs known after reset from X (not in CI) |
 
 The test command, which `.ci/run` calls after installing the Python packages, is
-`make -k -j$(nproc) lint elab test formal` followed by `make coverage` and `make mutants`.
+`make -k -j$(nproc) lint elab test formal coverage` followed by `make mutants`. Every test folder
+runs once with coverage collection on, and `make coverage` merges the databases of that run. It
+fails when a figure is below its target or a folder left no coverage data. `COVERAGE=0` builds the
+tests without coverage.
+
+The longest folders (`dv/unit/loop`, `dv/unit/acq`, `dv/track` and `dv/aj/system`) run in shards on
+one Verilator build of the folder. Each shard runs the tests listed for it in `SHARDS_<folder>` of the
+Makefile, and a last shard runs every test that no list names. A listed test that leaves no result
+fails its shard. `make run-test-loop` runs one folder with all its shards.
+
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
 the acquisition engine, the anti-jam front end and its test plan, the test plan and the design review.
