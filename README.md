@@ -220,4 +220,4 @@ RTL runs in parallel).
 | Anti-jam: the notch shift differs from the specification's prediction | the prediction uses the frozen response of the engaged zeros, but the zero keeps adapting to the signal and noise near the CW, which changes the response: 87.1 ns measured by the engine against 64.5 ns at 0.5 MHz (91.0 ns in the model on the full code; 78 ns at `mu_shift` 15 and 167 ns at 12), and -2.87 ns against 0.40 ns at 2 MHz on the 40-chip code of the system test (-0.52 ns in the model on the full code) (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) |
 | Anti-jam: its 30 planted faults (m31 to m60) are drawn and committed but are not yet run by `make mutants` in CI | each one builds the anti-jam top in Verilator and runs its 25 top-level tests, about four minutes on this machine; the nine that were run outside CI (m31 to m39, `dv/mutants/run.sh m31 ...`) were all killed except m38, which writes a zero as `1'b0` instead of `'0` and is equivalent (its eqy check is in `dv/mutants/equiv`, not yet run) |
 | Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +968.5 ps, and no layout of the block was run (`make synth-aj`) |
-| `.ci/run` takes about an hour on this machine's eight cores, against an aim of half an hour | the anti-jam target and system folders add about 8 minutes each to `make test` and again to `make coverage`, which runs every test folder a second time; measured on this revision with the machine otherwise idle after the first half |
+| `.ci/run` has not been timed on an idle machine since every test folder runs once with coverage and the longest folders run in shards | before the change it took about an hour on eight cores, and `make coverage` ran every folder a second time. The changed flow was run only while a layout and other builds shared the machine, where it received less than one core on average and did not finish, so its time against the half-hour aim and that of `make mutants` are not known |
