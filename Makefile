@@ -231,13 +231,6 @@ $(foreach dir,$(TEST_DIRS),$(eval $(call $(if $(SHARDS_$(call test_name,$(dir)))
 $(foreach dir,$(TEST_DIRS),$(foreach spec,$(SHARDS_$(call test_name,$(dir))) rest,$(if $(SHARDS_$(call test_name,$(dir))), \
   $(eval $(call shard_rule,$(dir),$(call test_name,$(dir)),$(call shard_id,$(spec)),$(spec))))))
 
-# make hands a free job slot to the next folder in its list before it returns to the shards of a
-# finished build, so in a whole run the short folders wait for the builds of the sharded ones.
-ifneq ($(filter all test coverage,$(or $(MAKECMDGOALS),all)),)
-$(foreach name,$(filter-out $(LONG_TESTS),$(TEST_NAMES)),$(eval run-test-$(name): | \
-  $(foreach sharded,$(TEST_NAMES),$(if $(SHARDS_$(sharded)),build-test-$(sharded)))))
-endif
-
 # formal proofs
 
 SBY_JOBS := $(patsubst $(ROOT)/%.sby,%,$(abspath $(SBY_FILES)))
@@ -264,6 +257,14 @@ run-sby-%:
 	  sby -f --prefix $(BUILD_DIR)/$$job $$(basename $$job).sby > $(BUILD_DIR)/$$job.log 2>&1 || rc=$$?; \
 	echo $$rc > $(BUILD_DIR)/$$job.rc; \
 	echo "formal $$job: finished, exit $$rc"
+
+# make hands a free job slot to the next target in its list before it returns to the shards of a
+# finished build, so in a whole run the short folders and the proofs wait for the sharded builds
+ifneq ($(filter all test coverage,$(or $(MAKECMDGOALS),all)),)
+$(foreach target,$(addprefix run-test-,$(filter-out $(LONG_TESTS),$(TEST_NAMES))) \
+  $(addprefix run-sby-,$(subst /,~,$(SBY_JOBS))),$(eval $(target): | \
+  $(foreach name,$(TEST_NAMES),$(if $(SHARDS_$(name)),build-test-$(name)))))
+endif
 
 # mutants
 
