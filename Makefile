@@ -159,12 +159,12 @@ COVERAGE ?= 1
 
 # the longest folders run in shards on one build, which the folder keeps in $(BUILD_DIR)/sim_build.
 # A shard runs a comma-separated list of tests, and the last shard (rest) runs every test that no
-# list names.
+# list names. Every test of a sharded folder must stand alone, which rules out dv/aj/system, whose
+# shift tests read the run of its first test.
 SHARDS_loop ?= test_jitter_ca test_jitter_l5 test_coherent_ca_20ms test_coherent_ca_5ms,test_coherent_l5_10ms \
   test_coherent_l5_20ms test_cn0_estimator
 SHARDS_acq ?= test_full_search test_detection_rate
 SHARDS_track ?= test_long_coherent_ca test_handover_ca,test_handover_l5_l2c
-SHARDS_aj-system ?= test_track_through_cw test_notch_shift_500khz
 
 comma := ,
 space := $(subst ,, )

@@ -89,10 +89,11 @@ runs once with coverage collection on, and `make coverage` merges the databases 
 fails when a figure is below its target or a folder left no coverage data. `COVERAGE=0` builds the
 tests without coverage.
 
-The longest folders (`dv/unit/loop`, `dv/unit/acq`, `dv/track` and `dv/aj/system`) run in shards on
-one Verilator build of the folder. Each shard runs the tests listed for it in `SHARDS_<folder>` of the
+The longest folders (`dv/unit/loop`, `dv/unit/acq` and `dv/track`) run in shards on one Verilator
+build of the folder. Each shard runs the tests listed for it in `SHARDS_<folder>` of the
 Makefile, and a last shard runs every test that no list names. A listed test that leaves no result
-fails its shard. `make run-test-loop` runs one folder with all its shards.
+fails its shard. `make run-test-loop` runs one folder with all its shards. A folder whose tests read
+the results of an earlier test cannot be sharded, which is why `dv/aj/system` runs whole.
 
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
