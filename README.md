@@ -74,17 +74,27 @@ with no glue, and it reuses only the engine's common wrappers.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and the L1-only build and on the anti-jam block, waivers in `rtl/lint` |
 | `make elab` | Yosys (slang front end) elaboration of the three builds, failing on a latch, a combinational loop or an undriven or multiply driven net |
-| `make test` | unit tests (`dv/unit/*`), top-level tests (`dv/top`, default and L1-only builds) closed-loop tracking tests (`dv/track`), and the anti-jam block's model, top-level, target and system tests (`dv/aj/*`), cocotb on Verilator with assertions on |
+| `make test` | unit tests (`dv/unit/*`), top-level tests (`dv/top`, default and L1-only builds) closed-loop tracking tests (`dv/track`), and the anti-jam block's model, top-level, target and system tests (`dv/aj/*`), cocotb on Verilator with assertions and coverage collection on |
 | `make formal` | SymbiYosys proofs of chip continuity (`formal/code`), update hold-off (`formal/corr`) and the record path (`formal/ring`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each on a copy of `rtl/` |
-| `make coverage` | line, branch and cover-point coverage of every test folder |
+| `make coverage` | the test runs of `make test`, then line, branch and cover-point coverage merged from their databases |
 | `make synth` | full-size synthesis and timing on ASAP7 at 360 MHz, with cells and area per unit (not in CI) |
 | `make synth-aj` | synthesis and timing of the anti-jam block from `syn/config_aj.mk` (not in CI) |
 | `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators) and `cph_corr` (one engine), one unit at a time, through the OpenROAD flow (not in CI) |
 | `make gate` | the flow's netlist of the whole block at one engine and 32 correlators (`make synth-reduced`) in Icarus: a C/A channel to dump records, and the control outputs known after reset from X (not in CI) |
 
 The test command, which `.ci/run` calls after installing the Python packages, is
-`make -k -j$(nproc) lint elab test formal` followed by `make coverage` and `make mutants`.
+`make -k -j$(nproc) lint elab test formal coverage` followed by `make mutants`. Every test folder
+runs once with coverage collection on, and `make coverage` merges the databases of that run. It
+fails when a figure is below its target or a folder left no coverage data. `COVERAGE=0` builds the
+tests without coverage.
+
+The longest folders (`dv/unit/loop`, `dv/unit/acq` and `dv/track`) run in shards on one Verilator
+build of the folder. Each shard runs the tests listed for it in `SHARDS_<folder>` of the
+Makefile, and a last shard runs every test that no list names. A listed test that leaves no result
+fails its shard. `make run-test-loop` runs one folder with all its shards. A folder whose tests read
+the results of an earlier test cannot be sharded, which is why `dv/aj/system` runs whole.
+
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
 the acquisition engine, the anti-jam front end and its test plan, the test plan and the design review.
@@ -210,5 +220,4 @@ RTL runs in parallel).
 | Anti-jam: the notch shift differs from the specification's prediction | the prediction uses the frozen response of the engaged zeros, but the zero keeps adapting to the signal and noise near the CW, which changes the response: 87.1 ns measured by the engine against 64.5 ns at 0.5 MHz (91.0 ns in the model on the full code; 78 ns at `mu_shift` 15 and 167 ns at 12), and -2.87 ns against 0.40 ns at 2 MHz on the 40-chip code of the system test (-0.52 ns in the model on the full code) (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) |
 | Anti-jam: its 30 planted faults (m31 to m60) are drawn and committed but are not yet run by `make mutants` in CI | each one builds the anti-jam top in Verilator and runs its 25 top-level tests, about four minutes on this machine; the nine that were run outside CI (m31 to m39, `dv/mutants/run.sh m31 ...`) were all killed except m38, which writes a zero as `1'b0` instead of `'0` and is equivalent (its eqy check is in `dv/mutants/equiv`, not yet run) |
 | Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +910.4 ps, and no layout of the block was run (`make synth-aj`) |
-| `.ci/run` takes about an hour on this machine's eight cores, against an aim of half an hour | the anti-jam target and system folders add about 8 minutes each to `make test` and again to `make coverage`, which runs every test folder a second time; measured on this revision with the machine otherwise idle after the first half |
-| Anti-jam: pytest expected failures show as skipped in the `make test` summary | `dv/aj/targets` marks its known failures as strict pytest xfails, which the junit results report as skipped |
+| `.ci/run` has not been timed on an idle machine since every test folder runs once with coverage and the longest folders run in shards | before the change it took about an hour on eight cores, and `make coverage` ran every folder a second time. The changed flow was run only while a layout and other builds shared the machine, where it received less than one core on average and did not finish, so its time against the half-hour aim and that of `make mutants` are not known |
