@@ -9,10 +9,11 @@ epoch of transport delay, which the coefficient mapping below includes.
 
 The datapath contains one 16 x 16 multiplier (two pipeline stages, rounded right shift of the
 product), one serial restoring divider (one quotient bit per cycle), and one 16-iteration CORDIC in
-vectoring mode. Per-channel loop state (503 bits) and the 210 bits of the configuration that the
+vectoring mode. Per-channel loop state (503 bits) and the 287 bits of the configuration that the
 datapath reads share one single-port RAM through the RAM wrapper, the state in the lower half of the
-addresses and the configuration in the upper half. The loop mode, the seed request and the status of
-each channel are flops.
+addresses and the configuration in the upper half. The status words are held in two register files
+(``cph_ram_1r1w``), one for each status read port, and written together. The loop mode, the seed
+request and the status valid flag of each channel are flops.
 
 Ports
 -----

@@ -62,7 +62,6 @@ module cph_loop #(
   logic [NumChannels-1:0] mode_q;
   logic [NumChannels-1:0] seed_q;
   logic [NumChannels-1:0] status_valid_q;
-  loop_status_t [NumChannels-1:0] status_q;
   cfg_word_t cfg_q;
 
   // captured dump
@@ -299,7 +298,7 @@ module cph_loop #(
   end
 
   // A status is valid from the commit of its channel to the next LOOPS command for the channel,
-  // and reads as zero otherwise. The status words themselves need no reset.
+  // and reads as zero otherwise.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q         <= '0;
@@ -318,27 +317,38 @@ module cph_loop #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (commit) begin
-      status_q[chan_q] <= status_next;
-    end
-  end
-
-  // status read ports, one cycle after the select
+  // Every read port has its own copy of the status words, written together at the commit. A
+  // read in the commit cycle returns the old word, as the valid flag read beside it is also old.
   for (genvar p = 0; p < StatusPorts; p++) begin : g_status_port
-    loop_status_t read_q;
+    logic read_en;
+    logic read_valid_q;
+    loop_status_t read_word;
+
+    assign read_en = 32'(status_sel_i[p]) < NumChannels;
+
+    cph_ram_1r1w #(
+        .Width($bits(loop_status_t)),
+        .Depth(NumChannels)
+    ) u_status_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (read_en),
+        .raddr_i(ChanAddrWidth'(status_sel_i[p])),
+        .rdata_o(read_word),
+        .we_i   (commit),
+        .waddr_i(ChanAddrWidth'(chan_q)),
+        .wdata_i(status_next)
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        read_q <= '0;
-      end else if (32'(status_sel_i[p]) < NumChannels && status_valid_q[status_sel_i[p]]) begin
-        read_q <= status_q[status_sel_i[p]];
+        read_valid_q <= 1'b0;
       end else begin
-        read_q <= '0;
+        read_valid_q <= read_en && status_valid_q[status_sel_i[p]];
       end
     end
 
-    assign status_o[p] = read_q;
+    assign status_o[p] = read_valid_q ? read_word : '0;
   end
 
   // post, tagged with the generation of the dump
