@@ -60,7 +60,10 @@ Dump processing
 
 Dump events enter a FIFO of channel numbers in arrival order. Events of several engines in one cycle
 are queued in engine order. The FIFO holds one more entry than there are channels and cannot
-overflow, because a slot dumps at most once per code period.
+overflow, because a slot dumps at most once per code period. It is built from register files
+interleaved by position, as many as there are engines rounded up to a power of two, so the events
+of one cycle always land in different files. The entry that will be at the head in the next cycle
+is read one cycle ahead, and a write of that entry in the same cycle is forwarded.
 
 For each queued channel the control reads the configuration from the RAM and the mailbox entry in
 one cycle in which the mailbox port is free, and in the following cycle captures the three tracked
