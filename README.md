@@ -193,7 +193,7 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | this revision moved the dump mailbox into a register file, reads every record source by beat and the loop status by channel, and keeps the loop configuration in the loop's state RAM; synthesized alone with the flow (before the last loop changes were merged), `cph_loop` is 37,875 cells (was 77,781) and `cph_meas` 52,231 cells, whose snapshot banks still build from flops until the two-port RAM wrapper maps to the platform's register-file macros; `cph_host` has 2,311 port bits (was 5,337), still more than a few hundred, because the command, loop, TIC and acquisition configuration and the channel status leave it as whole structs; no layout of these units was started in this revision |
+| `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | this revision moved the dump mailbox into a register file, reads every record source by beat and the loop status by channel, and keeps the loop configuration in the loop's state RAM; synthesized alone with the flow, `cph_loop` is 31,329 cells and 7,423 µm² with its status and dump queue in register files (14 macros in all) and `cph_meas` 52,231 cells, whose snapshot banks still build from flops until the two-port RAM wrapper maps to the platform's register-file macros; `cph_host` has 2,311 port bits (was 5,337), still more than a few hundred, because the command, loop, TIC and acquisition configuration and the channel status leave it as whole structs; no layout of these units was started in this revision |
 | `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | its first run failed with unknown bits in the first dump's sums; a waveform showed the netlist clearing a sum as `~a & a` of accumulator flops that have no reset and were never written, which Icarus keeps unknown; the test now gives flops without reset random values before reset, as the RTL tests do, and a run shortened to the first dump then matched the model bit for bit (31 minutes), but no full run (about an hour) finished with a recorded result before this release |
 | `cph_fe` was laid out before the 30 ps hold margin was added to `syn/config.mk` | it passed hold without it; `cph_code` and `cph_acq` were laid out again with it, and a new layout of `cph_fe` had not finished when this revision was made |
 | `cph_corr` at one engine is in `make pnr` but has no recorded layout, and the per-unit table above predates its register files | with the slot state, sums, update words and mailbox in `fakeregfile_32x46` macros, one engine with its code generator synthesizes to 24,494 cells and 8,564 µm² with 49 macros, worst setup slack +552.8 ps at the slow corner (flow synthesis of `syn/config_pnr.mk`, `CPH_PNR_UNIT=cph_corr`); neither its layout nor the full-size `make synth` was run after the change |
