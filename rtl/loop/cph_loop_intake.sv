@@ -75,8 +75,8 @@ module cph_loop_intake #(
     end
   end
 
-  // Every cycle reads the entry that will be the head in the next cycle. The banks forward a
-  // write of the read word, so the head is the same as a read of flops after the write.
+  // The entry that will be the head in the next cycle is read every cycle, and the banks forward
+  // a write of that entry in the same cycle, so a push into an empty queue heads it a cycle later.
   assign read_next = read_q + PtrWidth'(pop_i);
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
