@@ -9,10 +9,11 @@ epoch of transport delay, which the coefficient mapping below includes.
 
 The datapath contains one 16 x 16 multiplier (two pipeline stages, rounded right shift of the
 product), one serial restoring divider (one quotient bit per cycle), and one 16-iteration CORDIC in
-vectoring mode. Per-channel loop state (503 bits) and the 210 bits of the configuration that the
+vectoring mode. Per-channel loop state (503 bits) and the 287 bits of the configuration that the
 datapath reads share one single-port RAM through the RAM wrapper, the state in the lower half of the
-addresses and the configuration in the upper half. The loop mode, the seed request and the status of
-each channel are flops.
+addresses and the configuration in the upper half. The status words are held in two register files
+(``cph_ram_1r1w``), one for each status read port, and written together. The loop mode, the seed
+request and the status valid flag of each channel are flops.
 
 Ports
 -----
@@ -65,7 +66,10 @@ Dump processing
 
 Dump events enter a FIFO of channel numbers in arrival order. Events of several engines in one cycle
 are queued in engine order. The FIFO holds one more entry than there are channels and cannot
-overflow, because a slot dumps at most once per code period.
+overflow, because a slot dumps at most once per code period. It is built from register files
+interleaved by position, as many as there are engines rounded up to a power of two, so the events
+of one cycle always land in different files. The entry that will be at the head in the next cycle
+is read one cycle ahead, and a write of that entry in the same cycle is forwarded.
 
 For each queued channel the control reads the configuration from the RAM and the mailbox entry in
 one cycle in which the mailbox port is free, and in the following cycle captures the three tracked
