@@ -71,18 +71,26 @@ run_one() {
     filter=(COCOTB_TEST_FILTER="$test\$\$")
   fi
 
+  # the anti-jam folders check their NumPy model with pytest before the simulation, and that step
+  # never reads rtl/, so only their simulation is run and its results counted
+  local goal=()
+  if [[ $testdir == dv/aj/* ]]; then
+    goal=(sim)
+  fi
+
   local rc=0
   touch "$dir/stamp"
   (
     cd "$root"
     NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 COCOTB_RESULTS_FILE="$dir/results.xml" \
       timeout -k 30 "$limit" make --no-print-directory -C "$testdir" \
-      RTL_DIR="$dir/rtl" BUILD_DIR="$dir/build" "${filter[@]}"
+      RTL_DIR="$dir/rtl" BUILD_DIR="$dir/build" "${filter[@]}" "${goal[@]}"
   ) > "$dir/run.log" 2>&1 || rc=$?
 
   # a test Makefile may place its results file under its own BUILD_DIR
   local status results
-  results=$(find "$dir" -name 'results*.xml' -newer "$dir/stamp" -print0 | xargs -0 -r cat)
+  results=$(find "$dir" -name 'results*.xml' ! -name 'results_model*.xml' -newer "$dir/stamp" -print0 |
+    xargs -0 -r cat)
   if [[ $rc == 124 || $rc == 137 ]]; then
     # a wall-clock limit is no kill, only the testbench's own cycle watchdog is
     status="timeout"
