@@ -17,7 +17,7 @@ and ``pslverr_o``. Every output strobe is logged with its cycle and data, and ev
 end. Directed register accesses use cocotbext-apb or drive the pins. All tests run on Verilator with
 ``--assert``, on fixed seeds, and take expected values from the model only.
 
-``make -C dv/aj/top`` runs the model checks with pytest and then the three test modules. The
+``make -C dv/aj/top`` runs the model checks with pytest and then the four test modules. The
 switches follow the engine's testbenches (``BUILD_DIR``, ``COVERAGE=1``).
 
 Timing rules the checks use
@@ -263,6 +263,18 @@ Stream tests
        section 0 of L1, two CWs on L2 (40 dB at -18 MHz, 30 dB at 5 MHz) are taken one per section,
        and L5, with section 0 disabled, engages section 1 on its CW at once. Checked as in
        ``aj::test_notch_at_reset_settings``.
+     - Notch cascade
+   * - ``aj::test_gain_loop_band_edges``
+     - gain loop at ``gw`` = 7 and ``target`` = 8 on a pattern that repeats every 128 samples, so that
+       every window counts exactly 7, 9 and 6 components on L1, L2 and L5. The codes of L1 and L2
+       hold at 150 and L5 steps up. Outputs and ``STATE`` are bit-exact.
+     - Gain and requantization
+   * - ``aj::test_release_ratio_edge``
+     - section 0 alone at ``pow_shift`` = 0, ``engage_ratio`` = 0 and ``release_ratio`` = 1, so
+       that both envelopes equal the envelope of the current sample. L1 sees impulses 50 samples apart
+       and engages once with no release, because between the impulses both envelopes are zero. L2 has
+       noise bursts and L5 noise. Outputs, ``STATE`` and the event registers of section 0 are
+       bit-exact.
      - Notch cascade
 
 Random tests

@@ -635,3 +635,87 @@ async def test_notch_cascade_order(dut):
     check_live_reads(run, expected, problems)
     bench.check_tb(problems)
     check(problems, bench.log)
+
+
+@cocotb.test()
+async def test_gain_loop_band_edges(dut):
+    """A window count of exactly 7/8 or 9/8 of the target holds the gain code, and one below 7/8 raises it."""
+    bench = Bench(dut, seed=24)
+    await bench.start()
+    loop = dict(OFF, gain_loop=1, gw=7, target=8, mag_threshold=4, gain=150)
+    await configure(bench, [loop, loop, loop])
+
+    # every run of 128 samples holds the same number of over-threshold components, so the count of
+    # each window is exact whatever its first sample
+    count = 2048
+    period = 128
+    hits = (7, 9, 6)
+    adc_i = np.zeros((count, am.NUM_BANDS), dtype=np.int64)
+    adc_q = np.zeros((count, am.NUM_BANDS), dtype=np.int64)
+    for band, number in enumerate(hits):
+        for k in range(number):
+            # 222 LSB gives |o| of 4 or 5 at code 150, so one code step shows in the output
+            value = 222 if k % 2 == 0 else -222
+            column = adc_i if k % 3 else adc_q
+            column[k * (period // number)::period, band] = value
+
+    gaps = np.full(count, 9)
+    run = await bench.play(adc_i, adc_q, gaps)
+    expected = bench.expect(run)
+    problems = []
+    gains = expected.gain
+    if not (np.all(gains[:, 0] == 150) and np.all(gains[:, 1] == 150) and gains[-1, 2] > 150):
+        problems.append(f"model gain codes at the end {gains[-1].tolist()}, expected 150, 150 and above 150")
+    bench.check_outputs(run, expected, problems)
+    for band in range(am.NUM_BANDS):
+        state = await bench.read(band_reg(band, "STATE"))
+        want = expected.state_word(band, len(expected.frames))
+        if state != want:
+            problems.append(f"band {band} STATE {state:#x}, expected {want:#x}")
+    bench.check_tb(problems)
+    check(problems, bench.log)
+
+
+@cocotb.test()
+async def test_release_ratio_edge(dut):
+    """At pow_shift 0 and a release ratio of 1 an engaged section whose input and error envelopes are
+    equal stays engaged; impulses on L1, noise bursts on L2 and noise on L5, bit-exact."""
+    bench = Bench(dut, seed=25)
+    await bench.start()
+    edge = dict(OFF, notch_en=1, m=3, mu_shift=12, pow_shift=0, min_dwell=8, engage_ratio=0,
+                release_ratio=0x10, gain=150)
+    await configure(bench, [edge, edge, edge])
+
+    # between the L1 impulses both envelopes fall to zero, which is the equal case
+    count = 3000
+    rng = np.random.default_rng(25)
+    adc_i = np.zeros((count, am.NUM_BANDS), dtype=np.int64)
+    adc_q = np.zeros((count, am.NUM_BANDS), dtype=np.int64)
+    adc_i[::50, 0] = 400
+    for first in range(0, count, 200):
+        adc_i[first:first + 20, 1] = rng.integers(-300, 300, 20)
+        adc_q[first:first + 20, 1] = rng.integers(-300, 300, 20)
+    adc_i[:, 2] = rng.integers(-50, 50, count)
+    adc_q[:, 2] = rng.integers(-50, 50, count)
+
+    gaps = np.full(count, 9)
+    run = await bench.play(adc_i, adc_q, gaps)
+    expected = bench.expect(run)
+    problems = []
+    l1 = [e for e in expected.events if e.band == 0]
+    if len(l1) != 1 or not l1[0].engage:
+        problems.append(f"model: {len(l1)} L1 events, expected one engage and no release")
+    bench.check_outputs(run, expected, problems)
+    frames = len(expected.frames)
+    for band in range(am.NUM_BANDS):
+        state = await bench.read(band_reg(band, "STATE"))
+        want = expected.state_word(band, frames)
+        if state != want:
+            problems.append(f"band {band} STATE {state:#x}, expected {want:#x}")
+        for name, offset in am.EVENT_REGS.items():
+            data = await bench.read(event_reg(band, 0, name))
+            want = expected.event_word(band, 0, offset, frames)
+            if data != want:
+                problems.append(f"band {band} section 0 {name} {data:#x}, expected {want:#x}")
+    bench.check_tb(problems)
+    check(problems, bench.log)
