@@ -121,7 +121,9 @@ run_one() {
       done
       printf '[strategy sat]\nuse sat\ndepth 5\n'
     } > "$dir/equiv.eqy"
-    if (cd "$dir" && timeout "$limit" eqy -f equiv.eqy > eqy.log 2>&1) &&
+    # eqy proves one partition per register, several hundred in a register block, so it gets the
+    # same job count as the mutants to stay inside the time limit
+    if (cd "$dir" && timeout "$limit" eqy -j "$jobs" -f equiv.eqy > eqy.log 2>&1) &&
       grep -q 'Successfully proved designs equivalent' "$dir/equiv/equiv.log" "$dir/eqy.log" 2> /dev/null; then
       status="equivalent (eqy)"
     fi
@@ -130,7 +132,7 @@ run_one() {
   rm -rf "$dir/build"
 }
 export -f run_one rows
-export root table out limit
+export root table out limit jobs
 
 # selection
 if [[ ! -f $table ]]; then
