@@ -116,6 +116,7 @@ is listed under known issues, including a gate-level test with no recorded pass.
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (673 s in Icarus); the C/A dump test has no recorded full pass (see known issues) | `make gate` |
 | coverage | 90% of lines and branches | 99.0% of lines, 97.9% of branches over the engine and the anti-jam block; 51 of 53 cover points in that run, and the two it missed (`LoopCommitWaits`, `RestartWhileLatching`) were then hit by a changed loop bench and a new anti-jam test, each run alone with coverage on | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place | `make mutants` |
+| planted faults, anti-jam | 30, at most two waived over the whole table | 24 killed by tests or assertions, 4 proved equivalent by eqy (m38, m42, m55, m56), 1 waived (m40), 1 equivalent without a proof (m57, see known issues); each row runs one named test of `dv/aj/top`, and the 30 rows took 1,892 s at `-j 2` on a loaded machine (64 to 148 s a row, 166 to 537 s for a row with an eqy proof) | `make mutants`, rows m31 to m60 |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
@@ -202,14 +203,14 @@ RTL runs in parallel).
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
 | The per-unit table and the full-size synthesis figures predate this revision | `make synth` was not run again after the mailbox, record path, loop status and loop changes; the per-unit figures in the known issues come from single-unit runs |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
-| One planted fault is waived and two are proved equivalent | m10 pads bits that only an illegal secondary index reaches (reason in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, proved by eqy |
+| Two planted faults are waived and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, and m40 changes the reset value of a flag that every frame reloads before it can matter (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by eqy |
 | Anti-jam: one CW at 0.5 MHz and J/N 50 dB leaves 1.99 dB of C/N0 loss on C/A against 1.5 dB | the zero, which keeps adapting, leaves a residual that lands on the C/A spectrum peak; the best firmware setting found (`mu_shift` 14) gives 1.99 dB, and about 2.5 dB at 13 (`dv/aj/targets` test_one_cw, expected failure) |
 | Anti-jam: with the mitigation off, a CW at J/N 20 dB costs 6.26 dB at 2 MHz and 6.79 dB at 18 MHz against 4.85 and 3.36 dB from the formula | the gain loop scales the CW into the 4-bit range and the noise falls to about 0.3 LSB, so the requantization adds 1.4 to 3.4 dB that the formula leaves out (test_one_cw_mitigation_off, expected failure) |
 | Anti-jam: a CW swept at 1 MHz per ms costs 3.25 dB against 3 dB | the zero lags the sweep; about 3.6 dB at `mu_shift` 13 (test_swept_cw, expected failure) |
 | Anti-jam: pulse pairs on L5 at the reset values cost 1.76 to 2.26 dB against 1.5 dB and allowances of 0.38 to 0.67 dB | `pre` = 2 and `post` = 8 leave the Gaussian edges below five times the floor unblanked (1.63 dB at peak J/N 60 dB with `pre` 8 and `post` 20); at 30 dB one pulse in 2,866 is counted twice because noise on its slow edge makes a hit 33 samples ahead of the rest (test_pulse_pairs, expected failure) |
 | Anti-jam: a CW at J/N 40 dB with pulse pairs at 60 dB on L5 costs 9.40 dB against 2.5 dB, and sections engage and release 987 times | the blanker sits ahead of the notches, so its floor holds the CW and only pulse samples above five times the CW envelope are blanked; the rest of each pulse reaches the sections (test_cw_and_pulses, expected failure) |
 | Anti-jam: the notch shift differs from the specification's prediction | the prediction uses the frozen response of the engaged zeros, but the zero keeps adapting to the signal and noise near the CW, which changes the response: 87.1 ns measured by the engine against 64.5 ns at 0.5 MHz (91.0 ns in the model on the full code; 78 ns at `mu_shift` 15 and 167 ns at 12), and -2.87 ns against 0.40 ns at 2 MHz on the 40-chip code of the system test (-0.52 ns in the model on the full code) (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) |
-| Anti-jam: its 30 planted faults (m31 to m60) are drawn and committed but are not yet run by `make mutants` in CI | each one builds the anti-jam top in Verilator and runs its 25 top-level tests, about four minutes on this machine; the nine that were run outside CI (m31 to m39, `dv/mutants/run.sh m31 ...`) were all killed except m38, which writes a zero as `1'b0` instead of `'0` and is equivalent (its eqy check is in `dv/mutants/equiv`, not yet run) |
+| Anti-jam: m57 survives `make mutants`, which therefore fails | the mutant casts the rounding term of the gain stage to 23 bits instead of 25, which drops only copies of the sign bit because the product is shifted right by at least nine first; eqy cuts its proof at `shift_q` and cannot see that the shift never falls below 10, no test can tell the two apart, and the table already holds two waivers |
 | Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +968.5 ps, and no layout of the block was run (`make synth-aj`) |
 | `.ci/run` takes about an hour on this machine's eight cores, against an aim of half an hour | the anti-jam target and system folders add about 8 minutes each to `make test` and again to `make coverage`, which runs every test folder a second time; measured on this revision with the machine otherwise idle after the first half |
 | Anti-jam: pytest expected failures show as skipped in the `make test` summary | `dv/aj/targets` marks its known failures as strict pytest xfails, which the junit results report as skipped |
