@@ -126,6 +126,7 @@ is listed under known issues, including a gate-level test with no recorded pass.
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (673 s in Icarus); the C/A dump test has no recorded full pass (see known issues) | `make gate` |
 | coverage | 90% of lines and branches | 99.0% of lines, 97.9% of branches over the engine and the anti-jam block; 51 of 53 cover points in that run, and the two it missed (`LoopCommitWaits`, `RestartWhileLatching`) were then hit by a changed loop bench and a new anti-jam test, each run alone with coverage on | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place | `make mutants` |
+| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent by eqy (m38, m42, m55, m56), 2 waived (m40, m57); each row runs one named test of `dv/aj/top`, and the 30 rows took 1,892 s at `-j 2` on a loaded machine (64 to 148 s a row, 166 to 537 s for a row with an eqy proof) | `make mutants`, rows m31 to m60 |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
@@ -212,12 +213,11 @@ RTL runs in parallel).
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
 | The per-unit table and the full-size synthesis figures predate this revision | `make synth` was not run again after the mailbox, record path, loop status and loop changes; the per-unit figures in the known issues come from single-unit runs |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
-| One planted fault is waived and two are proved equivalent | m10 pads bits that only an illegal secondary index reaches (reason in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, proved by eqy |
+| Three planted faults are waived, one of the engine's 30 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which eqy cannot show because it cuts at the shift register whose range makes it so (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by eqy |
 | Anti-jam: one CW at 0.5 MHz and J/N 50 dB leaves 1.99 dB of C/N0 loss on C/A against 1.5 dB | the zero, which keeps adapting, leaves a residual that lands on the C/A spectrum peak; the best firmware setting found (`mu_shift` 14) gives 1.99 dB, and about 2.5 dB at 13 (`dv/aj/targets` test_one_cw, expected failure) |
 | Anti-jam: with the mitigation off, a CW at J/N 20 dB costs 6.26 dB at 2 MHz and 6.79 dB at 18 MHz against 4.85 and 3.36 dB from the formula | the gain loop scales the CW into the 4-bit range and the noise falls to about 0.3 LSB, so the requantization adds 1.4 to 3.4 dB that the formula leaves out (test_one_cw_mitigation_off, expected failure) |
 | Anti-jam: a CW swept at 1 MHz per ms costs 3.25 dB against 3 dB | the zero lags the sweep; about 3.6 dB at `mu_shift` 13 (test_swept_cw, expected failure) |
 | Anti-jam: once section 0 is engaged, a pulse can leave the blanker hitting for good | while a sample is a hit, the blanker's copy of section 0 is fed its own prediction, which shrinks by the zero's magnitude on every sample, so after a long pulse on a strong zero (|z0| near 0.994) the prediction falls short of the CW and every following sample is a hit; the two-sample rule drops a sample now and then, which restarts the run count, so `max_run` never ends it. Shown on the model with a CW at J/N 25 dB at 2 MHz, 30 dB pulses, `pow_shift` 6 and `min_dwell` 256 (L1 blanked 1,024 of 1,024 samples in every window); not seen at the reset values or in the target cases, and no test covers it yet |
 | Anti-jam: the notch shift differs from the specification's prediction | the prediction uses the frozen response of the engaged zeros, but the zero keeps adapting to the signal and noise near the CW, which changes the response: 87.1 ns measured by the engine against 64.5 ns at 0.5 MHz (91.0 ns in the model on the full code; 78 ns at `mu_shift` 15 and 167 ns at 12), and -2.87 ns against 0.40 ns at 2 MHz on the 40-chip code of the system test (-0.52 ns in the model on the full code) (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) |
-| Anti-jam: its 30 planted faults (m31 to m60) are drawn and committed but are not yet run by `make mutants` in CI | each one builds the anti-jam top in Verilator and runs its 25 top-level tests, about four minutes on this machine; the nine that were run outside CI (m31 to m39, `dv/mutants/run.sh m31 ...`) were all killed except m38, which writes a zero as `1'b0` instead of `'0` and is equivalent (its eqy check is in `dv/mutants/equiv`, not yet run) |
 | Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +910.4 ps, and no layout of the block was run (`make synth-aj`) |
 | `.ci/run` has not been timed on an idle machine since every test folder runs once with coverage and the longest folders run in shards | before the change it took about an hour on eight cores, and `make coverage` ran every folder a second time. The changed flow was run only while a layout and other builds shared the machine, where it received less than one core on average and did not finish, so its time against the half-hour aim and that of `make mutants` are not known |
