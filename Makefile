@@ -316,7 +316,7 @@ synth-aj:
 	$(call orfs_run,synth-aj,$(AJ_SYN_CONFIG),synth,,aj)
 
 # one unit at a time, because a layout run takes most of the memory
-PNR_UNITS ?= cph_code cph_fe cph_acq cph_corr
+PNR_UNITS ?= cph_code cph_fe cph_acq cph_corr cph_loop cph_meas cph_host
 
 pnr:
 	+@status=0; for unit in $(PNR_UNITS); do \

@@ -80,7 +80,7 @@ with no glue, and it reuses only the engine's common wrappers.
 | `make coverage` | the test runs of `make test`, then line, branch and cover-point coverage merged from their databases |
 | `make synth` | full-size synthesis and timing on ASAP7 at 360 MHz, with cells and area per unit (not in CI) |
 | `make synth-aj` | synthesis and timing of the anti-jam block from `syn/config_aj.mk` (not in CI) |
-| `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators) and `cph_corr` (one engine), one unit at a time, through the OpenROAD flow (not in CI) |
+| `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators), `cph_corr` (one engine), `cph_loop`, `cph_meas` and `cph_host`, one unit at a time, through the OpenROAD flow (not in CI) |
 | `make gate` | the flow's netlist of the whole block at one engine and 32 correlators (`make synth-reduced`) in Icarus: a C/A channel to dump records, and the control outputs known after reset from X (not in CI) |
 
 The test command, which `.ci/run` calls after installing the Python packages, is
