@@ -101,9 +101,11 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 
 ## Release
 
-This is release 1.0. It has every feature of the specification. The sign-off runs outside CI
-(`make synth`, `make pnr`, `make gate`) were run on it, and what they did not cover or did not pass
-is listed under known issues, including a gate-level test with no recorded pass.
+Release 1.0 is not claimed yet. The block has every feature of the specification, but a release
+also needs a layout of every unit (or its miss listed after two attempts) and a recorded pass of the
+gate-level C/A dump test. `cph_loop`, `cph_meas` and `cph_host` have no layout, the layout of
+`cph_corr` is still open, and the gate-level dump test failed on this revision's netlist (see known
+issues).
 
 ## Measured results
 
@@ -119,7 +121,7 @@ is listed under known issues, including a gate-level test with no recorded pass.
 | search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
 | detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
-| synthesis, default build | 360 MHz at the slow corner | 818,578 cells, 126,467 µm², worst setup slack +398.6 ps at the slow corner (+927.2 ps after `repair_design`) and +1,457.1 ps at the fast corner, before placement | `make synth` |
+| synthesis, default build | 360 MHz at the slow corner | 418,797 cells, 89,916 µm² (was 818,578 and 126,467 before the register files), worst setup slack -434.1 ps at the slow corner on the unbuffered fanout of a command flop of the host into the mailbox of engine 0, +1,006.4 ps after `repair_design`, and +1,503.2 ps at the fast corner, before placement; run on the revision before the register bus and the loop's register files | `make synth` |
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,713 cells, 0 unrouted nets, 0 DRC violations, setup slack +842.0 ps (WC) and +1,435.1 ps (BC), hold slack +55.5 ps (WC) and +31.7 ps (BC), with the current config and its 30 ps hold margin | `make pnr` (`pnr-cph_code`) |
 | layout, `cph_fe` | same | 44,865 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,059.2 ps (WC) and +1,497.7 ps (BC), hold slack +50.3 ps (WC) and +16.1 ps (BC) | `make pnr` |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
@@ -144,24 +146,32 @@ Each cell is measured / theory, over 36 channels with independent noise and 2,00
 with the DLL integrator at its default shift of 10.
 
 Cells and area per unit of the full-size default build (`make synth`, the units kept as hierarchy,
-`cph_code` counted apart from the rest of `cph_corr`):
+`cph_code` counted apart from the rest of `cph_corr`), before and after the slot state, sums,
+mailbox, snapshot banks and loop configuration moved into register files. The second run was made on
+the revision before the register bus and the loop's register files, whose single-unit figures follow
+the table.
 
-| unit | cells | area (µm²) |
-|---|---|---|
-| `cph_corr` (four engines, without their code generators) | 394,623 | 58,102 |
-| `cph_acq` (256 correlators) | 202,224 | 34,816 |
-| `cph_loop` | 77,368 | 13,193 |
-| `cph_meas` | 52,269 | 7,260 |
-| `cph_fe` | 37,853 | 5,388 |
-| `cph_code` (four generators) | 31,136 | 4,486 |
-| `cph_host` | 23,032 | 3,216 |
-| top-level glue | 73 | 6 |
-| total | 818,578 | 126,467 |
+| unit | cells before | area before (µm²) | cells after | area after (µm²) |
+|---|---|---|---|---|
+| `cph_corr` (four engines, without their code generators) | 394,623 | 58,102 | 69,854 | 30,099 |
+| `cph_acq` (256 correlators) | 202,224 | 34,816 | 205,750 | 35,263 |
+| `cph_loop` | 77,368 | 13,193 | 40,938 | 8,001 |
+| `cph_meas` | 52,269 | 7,260 | 11,593 | 3,643 |
+| `cph_fe` | 37,853 | 5,388 | 38,282 | 5,430 |
+| `cph_code` (four generators) | 31,136 | 4,486 | 31,263 | 4,483 |
+| `cph_host` | 23,032 | 3,216 | 21,044 | 2,992 |
+| top-level glue | 73 | 6 | 73 | 6 |
+| total | 818,578 | 126,467 | 418,797 | 89,916 |
+
+Synthesized alone with the flow from `syn/config_pnr.mk` on this revision, one engine of `cph_corr`
+with its code generator is 26,102 cells, `cph_loop` 31,329 cells and 7,423 µm² (its status and dump
+queue now in register files), and `cph_host` 12,548 cells and 1,733 µm² with 1,125 port bits (was
+2,311). `cph_meas` was 11,522 cells alone before the register bus added its register block.
 
 The layout takes units one at a time because the whole block does not fit one layout run: even at
-one engine and 32 correlators it is 248,881 cells (`make synth-reduced`). `make pnr` lays out `cph_code`, `cph_fe`,
-`cph_acq` and `cph_corr` from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), with input and output
-delays of 30% of the period (maximum) and 2% (minimum) on every port.
+one engine and 32 correlators it is 165,154 cells (`make synth-reduced`, was 248,881). `make pnr` lays out every unit
+from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), with input and output delays of 30% of the
+period (maximum) and 2% (minimum) on every port, counted from the clock at one of the unit's own registers.
 
 ## Anti-jam front end: measured results
 
@@ -204,14 +214,15 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | this revision moved the dump mailbox into a register file, reads every record source by beat and the loop status by channel, and keeps the loop configuration in the loop's state RAM; synthesized alone with the flow, `cph_loop` is 31,329 cells and 7,423 µm² with its status and dump queue in register files (14 macros in all) and `cph_meas` 52,231 cells, whose snapshot banks still build from flops until the two-port RAM wrapper maps to the platform's register-file macros; `cph_host` has 2,311 port bits (was 5,337), still more than a few hundred, because the command, loop, TIC and acquisition configuration and the channel status leave it as whole structs; no layout of these units was started in this revision |
+| `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | they are in `make pnr`, but the machine runs one layout at a time and this revision gave it to `cph_corr`; their single-unit synthesis figures are under the per-unit table |
 | `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | its first run failed with unknown bits in the first dump's sums; a waveform showed the netlist clearing a sum as `~a & a` of accumulator flops that have no reset and were never written, which Icarus keeps unknown; the test now gives flops without reset random values before reset, as the RTL tests do, and a run shortened to the first dump then matched the model bit for bit (31 minutes), but no full run (about an hour) finished with a recorded result before this release |
-| `cph_fe` was laid out before the 30 ps hold margin was added to `syn/config.mk` | it passed hold without it; `cph_code` and `cph_acq` were laid out again with it, and a new layout of `cph_fe` had not finished when this revision was made |
+| `cph_code`, `cph_fe` and `cph_acq` were laid out with an earlier config | `cph_fe` before the 30 ps hold margin was added to `syn/config.mk`, and all three before the SDC counted the port delays from the clock at one of the unit's registers; each passed with the config of its run, and none was laid out again in this revision |
 | `cph_corr` at one engine is in `make pnr` but has no recorded layout, and the per-unit table above predates its register files | with the slot state, sums, update words and mailbox in `fakeregfile_32x46` macros, one engine with its code generator synthesizes to 24,494 cells and 8,564 µm² with 49 macros, worst setup slack +552.8 ps at the slow corner (flow synthesis of `syn/config_pnr.mk`, `CPH_PNR_UNIT=cph_corr`); neither its layout nor the full-size `make synth` was run after the change |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
-| The per-unit table and the full-size synthesis figures predate this revision | `make synth` was not run again after the mailbox, record path, loop status and loop changes; the per-unit figures in the known issues come from single-unit runs |
+| The full-size synthesis figures come from the revision before the register bus and the loop's register files | `make synth` was run once in this revision, before those two changes were merged; the single-unit runs under the per-unit table measure them |
+| `cph_host` has 1,125 port bits against a target of a few hundred | the settings, commands and status now travel on one register bus and addressed reads, but four 64-bit record beat inputs (256 bits), the AXI master (about 150), the APB slave (about 90), four 36-bit flag vectors (144), the receiver time (64), four unit read words (128) and the AGC statistics (96) remain; an OR-ed read bus, the AGC and receiver time behind `cph_fe` registers and one shared record beat bus would remove about 420 |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | Three planted faults are waived, one of the engine's 30 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which eqy cannot show because it cuts at the shift register whose range makes it so (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by eqy |
 | Anti-jam: one CW at 0.5 MHz and J/N 50 dB leaves 1.99 dB of C/N0 loss on C/A against 1.5 dB | the zero, which keeps adapting, leaves a residual that lands on the C/A spectrum peak; the best firmware setting found (`mu_shift` 14) gives 1.99 dB, and about 2.5 dB at 13 (`dv/aj/targets` test_one_cw, expected failure) |
