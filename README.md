@@ -126,7 +126,7 @@ issues).
 | layout, `cph_fe` | same | 44,865 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,059.2 ps (WC) and +1,497.7 ps (BC), hold slack +50.3 ps (WC) and +16.1 ps (BC) | `make pnr` |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (673 s in Icarus); the C/A dump test has no recorded full pass (see known issues) | `make gate` |
-| coverage | 90% of lines and branches | 99.0% of lines, 97.9% of branches over the engine and the anti-jam block; 51 of 53 cover points in that run, and the two it missed (`LoopCommitWaits`, `RestartWhileLatching`) were then hit by a changed loop bench and a new anti-jam test, each run alone with coverage on | `make coverage` |
+| coverage | 90% of lines and branches, every cover point of the test plans | 99.1% of lines and 98.2% of branches over the engine and the anti-jam block, 56 of 56 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent by eqy (m38, m42, m55, m56), 2 waived (m40, m57); each row runs one named test of `dv/aj/top`, and the 30 rows took 1,892 s at `-j 2` on a loaded machine (64 to 148 s a row, 166 to 537 s for a row with an eqy proof) | `make mutants`, rows m31 to m60 |
 
