@@ -37,7 +37,7 @@ SBY_FILES ?= $(wildcard $(ROOT)/formal/*/*.sby)
 
 need_flist = test -f $(FLIST_$(1)) || { echo "$(2) $(1): file list $(FLIST_$(1)) is missing"; exit 1; }
 
-.PHONY: all lint elab test formal mutants synth synth-aj synth-reduced pnr gate clean
+.PHONY: all lint elab test formal mutants synth synth-aj synth-reduced pnr gate gate-rtl clean
 
 all: lint elab test
 
@@ -335,6 +335,10 @@ synth-reduced:
 gate: $(if $(NETLIST),,synth-reduced)
 	+@$(MAKE) --no-print-directory -C $(ROOT)/dv/gate FLOW_HOME=$(FLOW_HOME) BUILD_DIR=$(ROOT)/build/gate \
 	  $(if $(NETLIST),NETLIST=$(abspath $(NETLIST)))
+
+# the model check on the RTL of the reduced build in Icarus, with unwritten macro words unknown
+gate-rtl:
+	+@$(MAKE) --no-print-directory -C $(ROOT)/dv/gate BUILD_DIR=$(ROOT)/build/gate RTL_DIR=$(RTL_DIR) rtl
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -15,9 +15,17 @@ GATE_NETLIST := $(BUILD_DIR)/cph_top_gate.v
 # reduced build of make synth-reduced (CPH_PNR_PARAMS_cph_top in syn/config_pnr.mk)
 GATE_PARAMS := NumEngines=1 AcqCorrelators=32
 
+# the RTL of that build as Verilog for Icarus, with the macro models in place of the RAM arrays
+RTL_DIR ?= $(ROOT)/rtl
+RTL_NETLIST := $(BUILD_DIR)/cph_top_rtl.v
+MACRO_MODELS := $(wildcard $(GATE_DIR)/fakeram7_*.v) $(wildcard $(GATE_DIR)/fakeregfile_*.v)
+
+# random macro contents for the model check, as for its flops without reset
+MACRO_SEED ?= 11
+
 ifeq ($(GATE_CHECK),)
 
-.PHONY: all netlist model known
+.PHONY: all netlist model known rtl-netlist rtl
 .DEFAULT_GOAL := all
 
 define check_result
@@ -57,6 +65,36 @@ netlist:
 	  else mv $(GATE_NETLIST).new $(GATE_NETLIST); fi
 	@echo "gate: netlist $(NETLIST)"
 
+# Flops without reset get random initial values, and the macro contents stay unknown, so a record
+# that carries a word never written fails.
+rtl-netlist:
+	@for tool in yosys iverilog vvp cocotb-config; do \
+	  command -v $$tool > /dev/null || { echo "gate: $$tool not found"; exit 1; }; \
+	done
+	@mkdir -p $(BUILD_DIR)
+	@yosys -q -l $(BUILD_DIR)/rtl-netlist.log -p "read_verilog -sv -lib $(MACRO_MODELS); \
+	    read_slang -D SYNTHESIS -D CPH_ASAP7_MACROS --compat=vcs --ignore-assertions --top cph_top \
+	    $(addprefix -G ,$(GATE_PARAMS)) -F $(RTL_DIR)/cph.f; \
+	    hierarchy -check -top cph_top; proc; opt_clean; bwmuxmap; \
+	    setundef -undriven -init -random 7; rename cph_top cph_top_gate; \
+	    write_verilog -noattr $(RTL_NETLIST).new" > /dev/null || \
+	  { tail -20 $(BUILD_DIR)/rtl-netlist.log; echo "gate: yosys could not convert the RTL"; exit 1; }
+	@if cmp -s $(RTL_NETLIST).new $(RTL_NETLIST); then rm $(RTL_NETLIST).new; \
+	  else mv $(RTL_NETLIST).new $(RTL_NETLIST); fi
+	@echo "gate: RTL of the reduced build in $(RTL_NETLIST)"
+
+rtl: rtl-netlist
+	@mkdir -p $(BUILD_DIR)/$@
+	@rm -f $(BUILD_DIR)/$@/results.xml
+	@echo "gate $@: started, log $(BUILD_DIR)/$@.log"
+	+@start=$$(date +%s); \
+	NO_COLOR=1 COCOTB_ANSI_OUTPUT=0 $(MAKE) --no-print-directory GATE_CHECK=$@ BUILD_DIR=$(BUILD_DIR) \
+	  > $(BUILD_DIR)/$@.log 2>&1 || true; \
+	echo $$(( $$(date +%s) - start )) > $(BUILD_DIR)/$@.seconds
+	@status=0; \
+	$(call check_result,rtl,test_gate_model.test_ca_dumps on the RTL in icarus); \
+	exit $$status
+
 model known: netlist
 	@mkdir -p $(BUILD_DIR)/$@
 	@rm -f $(BUILD_DIR)/$@/results.xml
@@ -77,12 +115,20 @@ COCOTB_TOPLEVEL = tb_top
 SIM_BUILD = $(BUILD_DIR)/$(GATE_CHECK)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/$(GATE_CHECK)/results.xml
 VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(DV_DIR)/lib/cph_tb_engine.sv $(DV_DIR)/top/tb_top.sv \
-  $(GATE_DIR)/cph_top.sv $(GATE_DIR)/cph_fakeram_model.v $(wildcard $(GATE_DIR)/fakeram7_*.v) \
-  $(GATE_DIR)/cph_fakeregfile_model.v $(wildcard $(GATE_DIR)/fakeregfile_*.v) $(GATE_NETLIST) $(STDCELLS)
+  $(GATE_DIR)/cph_top.sv $(GATE_DIR)/cph_fakeram_model.v $(GATE_DIR)/cph_fakeregfile_model.v $(MACRO_MODELS)
+ifeq ($(GATE_CHECK),rtl)
+VERILOG_SOURCES += $(RTL_NETLIST)
+GATE_NETLIST := $(RTL_NETLIST)
+else
+VERILOG_SOURCES += $(GATE_NETLIST) $(STDCELLS)
+endif
 COMPILE_ARGS += $(addprefix -Ptb_top.,$(GATE_PARAMS))
 COCOTB_RANDOM_SEED ?= 1234
 
 ifeq ($(GATE_CHECK),model)
+COCOTB_TEST_MODULES = test_gate_model
+COCOTB_PLUSARGS += +macro_seed=$(MACRO_SEED)
+else ifeq ($(GATE_CHECK),rtl)
 COCOTB_TEST_MODULES = test_gate_model
 else
 COCOTB_TEST_MODULES = test_gate_x

@@ -18,6 +18,29 @@ module cph_fakeram_model #(
   // contents start unknown, as in silicon
   logic [Bits-1:0] mem[Words];
 
+  // With +macro_seed=<n> the words and the read latch start from random bits instead. The netlist
+  // clears a sum through logic that reconverges on the old word, so an unknown word that the logic
+  // masks would still give unknown sums in the simulator. The fill waits for the first falling
+  // edge, because the edge at time 0 comes before the reset and writes with an unknown address.
+  integer seed;
+  logic [Bits+31:0] fill;
+
+  initial begin
+    if ($value$plusargs("macro_seed=%d", seed)) begin
+      @(negedge clk);
+      for (int word = 0; word <= Words; word++) begin
+        for (int chunk = 0; chunk < Bits; chunk += 32) begin
+          fill[chunk+:32] = $random(seed);
+        end
+        if (word < Words) begin
+          mem[word] = fill[Bits-1:0];
+        end else begin
+          rd_out = fill[Bits-1:0];
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (ce_in === 1'b1 && we_in === 1'b0) begin
       rd_out <= #(ReadDelay) mem[addr_in];

@@ -18,8 +18,27 @@ module cph_fakeregfile_model #(
   // rclk to rdata_out in the liberty view
   localparam real ReadDelay = 0.218;
 
-  // contents start unknown, as in silicon
+  // contents start unknown, as in silicon, or random with +macro_seed=<n> as in cph_fakeram_model
   logic [Bits-1:0] mem[Words];
+
+  integer seed;
+  logic [Bits+31:0] fill;
+
+  initial begin
+    if ($value$plusargs("macro_seed=%d", seed)) begin
+      @(negedge wclk);
+      for (int word = 0; word <= Words; word++) begin
+        for (int chunk = 0; chunk < Bits; chunk += 32) begin
+          fill[chunk+:32] = $random(seed);
+        end
+        if (word < Words) begin
+          mem[word] = fill[Bits-1:0];
+        end else begin
+          rdata_out = fill[Bits-1:0];
+        end
+      end
+    end
+  end
 
   // The read samples the array before the write of the same edge lands, so a read of the word
   // written in that cycle returns the old word. rdata_out holds while ren_in is low.
