@@ -65,8 +65,8 @@ netlist:
 	  else mv $(GATE_NETLIST).new $(GATE_NETLIST); fi
 	@echo "gate: netlist $(NETLIST)"
 
-# Flops without reset get random initial values, and the macro contents stay unknown, so a record
-# that carries a word never written fails.
+# Flops without reset and macro contents start unknown, so a record that carries a word never
+# written, or a flop never loaded, fails.
 rtl-netlist:
 	@for tool in yosys iverilog vvp cocotb-config; do \
 	  command -v $$tool > /dev/null || { echo "gate: $$tool not found"; exit 1; }; \
@@ -76,7 +76,7 @@ rtl-netlist:
 	    read_slang -D SYNTHESIS -D CPH_ASAP7_MACROS --compat=vcs --ignore-assertions --top cph_top \
 	    $(addprefix -G ,$(GATE_PARAMS)) -F $(RTL_DIR)/cph.f; \
 	    hierarchy -check -top cph_top; proc; opt_clean; bwmuxmap; \
-	    setundef -undriven -init -random 7; rename cph_top cph_top_gate; \
+	    setundef -undriven -random 7; rename cph_top cph_top_gate; \
 	    write_verilog -noattr $(RTL_NETLIST).new" > /dev/null || \
 	  { tail -20 $(BUILD_DIR)/rtl-netlist.log; echo "gate: yosys could not convert the RTL"; exit 1; }
 	@if cmp -s $(RTL_NETLIST).new $(RTL_NETLIST); then rm $(RTL_NETLIST).new; \

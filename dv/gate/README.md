@@ -15,13 +15,16 @@ The build folder holds a copy of the netlist whose top module is renamed `cph_to
 wraps it under the name `cph_top` with the parameters of the RTL and stops the simulation for any
 other values, so `dv/top/tb_top.sv` with its shared pieces (`dv/lib/cph_tb_player.sv` and
 `dv/lib/cph_tb_engine.sv`), the bench and the driver of the top-level tests are used as they are.
-The netlist sits at `tb_top.engine.dut.u_netlist`. Both checks run in Icarus under cocotb.
+The netlist sits at `tb_top.engine.dut.u_netlist`. The rtl check puts the RTL converted by Yosys
+(`cph_top_rtl.v`, also renamed `cph_top_gate`) in its place. All three checks run in Icarus under
+cocotb.
 
 ## Checks
 
 | check | test | passes when |
 |---|---|---|
 | model | `test_gate_model.test_ca_dumps` | one C/A channel (PRN 3, 0.9375 chip per sample) on 2,250 random samples writes two dump records whose epoch, receiver time, flags and sums equal the NumPy model, and no other dump record appears |
+| rtl | `test_gate_model.test_ca_dumps` | as for model, on the RTL of the same build, with every unwritten macro word and every flop without reset unknown |
 | known | `test_gate_x.test_outputs_known` | `pready_o`, `pslverr_o`, `awvalid_o`, `wvalid_o`, `bready_o`, `arvalid_o`, `rready_o`, `irq_o` and `pps_o` are 0 or 1 at every falling clock edge from the first cycle after `rst_ni` rises to the end of the run |
 
 The known check starts with every flop and every macro unknown and sets no initial value. After reset
@@ -33,12 +36,25 @@ fails at the first cycle with an X or Z and names the signal, and it also fails 
 or when `awvalid_o`, `wvalid_o`, `bready_o`, `irq_o` or `pps_o` never rises.
 
 The model check gives the flops without reset random values before reset (`gate_state.py`), as the
-2-state RTL tests do. This is needed because some datapath muxes of the netlist combine a flop with
-its own inverse. In the accumulators of `cph_corr_accum`, for example, the cleared sum of a new
-interval is formed as `a & ~a` of the old sum, which is 0 in silicon but stays unknown in Icarus and
-spreads through the carries into the dump records. The macro contents stay unknown. The code rate is
-higher than the nominal rate of `top::test_ca_one_channel`, so that two code epochs fit into about
-20,600 cycles.
+2-state RTL tests do, and fills every macro word and read latch with random bits (`+macro_seed`,
+`MACRO_SEED` in the Makefile, 11 by default). This is needed because the netlist forms some cleared
+values from logic that reconverges on the old value. In the accumulators of `cph_corr_accum`, for
+example, the sum of a new interval is built from the old word of the accumulator register file
+although the clear masks it. With an unknown old word, Icarus gives unknown bits in the first sum of
+the interval (bits 31, 26 and 15 of the early I sum of the data component, for instance), and they
+spread through the carries into the dump record, although the sum is exact in silicon. The code rate
+is higher than the nominal rate of `top::test_ca_one_channel`, so that two code epochs fit into
+about 20,600 cycles.
+
+Random macro contents would also hide a record that carries a word never written. The rtl check
+covers that case. `make gate-rtl` converts the RTL of the reduced build with Yosys (slang front
+end, `CPH_ASAP7_MACROS` defined, processes only, no optimization) into Verilog that Icarus reads,
+with the macro models of this folder in place of the register files and RAM macros. The flops
+without reset, the macro contents and the behavioural arrays all start unknown, so a record beat
+that carries an unwritten word or a flop that was never loaded ends the run on the AXI write. Yosys
+writes each `if` of the RTL as a `?:` operator, so an unknown condition gives unknown bits where the
+two branches differ instead of taking the else branch. The check needs no netlist or flow and takes
+about three minutes.
 
 ## Macro models
 
@@ -56,7 +72,9 @@ liberty views (0.218 ns for all three). With `ce_in` high and `we_in` low the ad
 `rd_out` 0.218 ns after the rising edge of `clk`. With `ce_in` and `we_in` high the word is written
 and `rd_out` becomes unknown, because the views give no read data for a write cycle. With `ce_in` low
 `rd_out` holds. An unknown `ce_in` or `we_in` makes the addressed word unknown, and an unknown address
-in a write makes the whole array unknown. The contents start unknown.
+in a write makes the whole array unknown. The contents start unknown, or random with `+macro_seed`.
+The random fill is applied at the first falling clock edge, because the edge at time 0 comes before
+the reset and writes with an unknown enable and address.
 
 The three register files share `cph_fakeregfile_model.v`. They have a read port (`rclk`, `ren_in`,
 `raddr_in`, `rdata_out`) and a write port with a bit mask (`wclk`, `wen_in`, `waddr_in`, `wdata_in`,
@@ -65,7 +83,7 @@ The three register files share `cph_fakeregfile_model.v`. They have a read port 
 before the write, which is the rule of the RAM wrapper. With `ren_in` low `rdata_out` holds. With
 `wen_in` high the bits whose mask bit is set are written. An unknown enable or mask bit makes the
 bits it may have written unknown, an unknown write address the whole array, and an unknown read
-enable or address the read data.
+enable or address the read data. Their contents start as those of the RAM macros.
 
 ## Simulator
 
@@ -87,3 +105,16 @@ that hold the register files of the correlator engine and the loop configuration
 | model, flops without reset left unknown | failed at 19,794 ns: the first dump record reached the AXI RAM with unknown upper bits in its sums (beat 2 on), traced to the `a & ~a` muxes of the correlator accumulators | 23 minutes |
 | model, flops without reset random | ran to the end, but its result was overwritten by the next run before it was read, so no verdict is recorded | 61 minutes |
 | model shortened to the first dump (1,130 samples, outside `make gate`), flops without reset random | passed, the dump record of epoch 1 at sample 1,092 equal to the model | 31 minutes |
+
+A later netlist holds the register files of the correlator engine and the measurement sets. It has
+165,154 cells, 11,904 flops without reset, 14,010 flops with asynchronous reset and 64 macros
+(54 register files, eight `fakeram7_128x64`, two `fakeram7_2048x39`). The rtl check was run on the
+RTL of that netlist and on the RTL of this revision:
+
+| check | result | run time |
+|---|---|---|
+| model, flops without reset random, macro contents unknown | failed at 19,796 ns when the first dump record reached the AXI RAM with unknown bits. The first accumulation of slot 0 after OPEN read its never-written word of the accumulator register file and wrote back unknown bits 31, 26 and 15 of the early I sum, which the carries then spread | 72 minutes |
+| model, random macro contents, first 110 cycles after OPEN only (outside `make gate`) | every accumulator word of slot 0 written back known from the first accumulation on | about 4 minutes |
+| rtl, RTL of that netlist | passed, two dump records equal to the model | about 3 minutes |
+| rtl, RTL of this revision | passed, two dump records equal to the model | about 3 minutes |
+| rtl, RTL of this revision with the accumulator clear at OPEN removed (a copy, outside the repository) | failed at 19,796 ns like the netlist, on the first dump record | about 2 minutes |
