@@ -82,6 +82,7 @@ with no glue, and it reuses only the engine's common wrappers.
 | `make synth-aj` | synthesis and timing of the anti-jam block from `syn/config_aj.mk` (not in CI) |
 | `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators), `cph_corr` (one engine), `cph_loop`, `cph_meas` and `cph_host`, one unit at a time, through the OpenROAD flow (not in CI) |
 | `make gate` | the flow's netlist of the whole block at one engine and 32 correlators (`make synth-reduced`) in Icarus: a C/A channel to dump records, and the control outputs known after reset from X (not in CI) |
+| `make gate-rtl` | the same C/A dump test on the RTL of the reduced build in Icarus, with flops without reset and every unwritten RAM word unknown (not in CI) |
 
 The test command, which `.ci/run` calls after installing the Python packages, is
 `make -k -j$(nproc) lint elab test formal coverage` followed by `make mutants`. Every test folder
@@ -125,7 +126,7 @@ issues).
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,713 cells, 0 unrouted nets, 0 DRC violations, setup slack +842.0 ps (WC) and +1,435.1 ps (BC), hold slack +55.5 ps (WC) and +31.7 ps (BC), with the current config and its 30 ps hold margin | `make pnr` (`pnr-cph_code`) |
 | layout, `cph_fe` | same | 44,865 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,059.2 ps (WC) and +1,497.7 ps (BC), hold slack +50.3 ps (WC) and +16.1 ps (BC) | `make pnr` |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
-| gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (673 s in Icarus); the C/A dump test has no recorded full pass (see known issues) | `make gate` |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (2,899 s in Icarus, reduced netlist of this revision's parent); the C/A dump test has no recorded full pass (see known issues), and its RTL form with unwritten words unknown passes (207 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.1% of lines and 98.2% of branches over the engine and the anti-jam block, 56 of 56 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent by eqy (m38, m42, m55, m56), 2 waived (m40, m57); each row runs one named test of `dv/aj/top`, and the 30 rows took 1,892 s at `-j 2` on a loaded machine (64 to 148 s a row, 166 to 537 s for a row with an eqy proof) | `make mutants`, rows m31 to m60 |
@@ -215,7 +216,7 @@ RTL runs in parallel).
 | issue | reason |
 |---|---|
 | `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | they are in `make pnr`, but the machine runs one layout at a time and this revision gave it to `cph_corr`; their single-unit synthesis figures are under the per-unit table |
-| `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | its first run failed with unknown bits in the first dump's sums; a waveform showed the netlist clearing a sum as `~a & a` of accumulator flops that have no reset and were never written, which Icarus keeps unknown; the test now gives flops without reset random values before reset, as the RTL tests do, and a run shortened to the first dump then matched the model bit for bit (31 minutes), but no full run (about an hour) finished with a recorded result before this release |
+| `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | on the reduced netlist of this revision's parent (165,154 cells) it failed at 19,796 ns with unknown bits in the first dump record: the slot's word in the accumulator register file had never been written, and the netlist clears it at OPEN through logic that reconverges on the old word, which Icarus keeps unknown though silicon masks it. The macro models now start from random words as the flops without reset do, and a run of the first 110 cycles after OPEN then gave known sums; the full run (about 72 minutes to the first dump on a loaded machine) was not repeated. `make gate-rtl` runs the same test on the RTL with unwritten words unknown and passes, and fails when the clear at OPEN is removed |
 | `cph_code`, `cph_fe` and `cph_acq` were laid out with an earlier config | `cph_fe` before the 30 ps hold margin was added to `syn/config.mk`, and all three before the SDC counted the port delays from the clock at one of the unit's registers; each passed with the config of its run, and none was laid out again in this revision |
 | `cph_corr` at one engine is in `make pnr` but has no recorded layout, and the per-unit table above predates its register files | with the slot state, sums, update words and mailbox in `fakeregfile_32x46` macros, one engine with its code generator synthesizes to 24,494 cells and 8,564 µm² with 49 macros, worst setup slack +552.8 ps at the slow corner (flow synthesis of `syn/config_pnr.mk`, `CPH_PNR_UNIT=cph_corr`); neither its layout nor the full-size `make synth` was run after the change |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
