@@ -224,6 +224,7 @@ RTL runs in parallel).
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
 | The full-size synthesis figures come from the revision before the register bus and the loop's register files | `make synth` was run once in this revision, before those two changes were merged; the single-unit runs under the per-unit table measure them |
 | `cph_host` has 1,125 port bits against a target of a few hundred | the settings, commands and status now travel on one register bus and addressed reads, but four 64-bit record beat inputs (256 bits), the AXI master (about 150), the APB slave (about 90), four 36-bit flag vectors (144), the receiver time (64), four unit read words (128) and the AGC statistics (96) remain; an OR-ed read bus, the AGC and receiver time behind `cph_fe` registers and one shared record beat bus would remove about 420 |
+| The unit benches of `dv/unit` have no cycle watchdog of their own | with planted fault m19, `dv/unit/host` test_record_order fails and the next test, test_backpressure, then waits until the wall-clock limit of `dv/mutants/run.sh`; m19 now runs the test that catches it, and the benches of `dv/top`, `dv/track`, `dv/gate` and `dv/aj` end every wait on a cycle limit |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | Three planted faults are waived, one of the engine's 30 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which eqy cannot show because it cuts at the shift register whose range makes it so (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by eqy |
 | Anti-jam: one CW at 0.5 MHz and J/N 50 dB leaves 1.99 dB of C/N0 loss on C/A against 1.5 dB | the zero, which keeps adapting, leaves a residual that lands on the C/A spectrum peak; the best firmware setting found (`mu_shift` 14) gives 1.99 dB, and about 2.5 dB at 13 (`dv/aj/targets` test_one_cw, expected failure) |
