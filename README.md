@@ -218,7 +218,7 @@ RTL runs in parallel).
 | `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | they are in `make pnr`, but the machine runs one layout at a time and this revision gave it to `cph_corr`; their single-unit synthesis figures are under the per-unit table |
 | `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | on the reduced netlist of this revision's parent (165,154 cells) it failed at 19,796 ns with unknown bits in the first dump record: the slot's word in the accumulator register file had never been written, and the netlist clears it at OPEN through logic that reconverges on the old word, which Icarus keeps unknown though silicon masks it. The macro models now start from random words as the flops without reset do, and a run of the first 110 cycles after OPEN then gave known sums; the full run (about 72 minutes to the first dump on a loaded machine) was not repeated. `make gate-rtl` runs the same test on the RTL with unwritten words unknown and passes, and fails when the clear at OPEN is removed |
 | `cph_code`, `cph_fe` and `cph_acq` were laid out with an earlier config | `cph_fe` before the 30 ps hold margin was added to `syn/config.mk`, and all three before the SDC counted the port delays from the clock at one of the unit's registers; each passed with the config of its run, and none was laid out again in this revision |
-| `cph_corr` at one engine is in `make pnr` but has no recorded layout, and the per-unit table above predates its register files | with the slot state, sums, update words and mailbox in `fakeregfile_32x46` macros, one engine with its code generator synthesizes to 24,494 cells and 8,564 µm² with 49 macros, worst setup slack +552.8 ps at the slow corner (flow synthesis of `syn/config_pnr.mk`, `CPH_PNR_UNIT=cph_corr`); neither its layout nor the full-size `make synth` was run after the change |
+| `cph_corr` at one engine has no finished layout | the first run (`make pnr-cph_corr`, 24,494 cells and 49 register-file macros) stopped at clock-tree synthesis: with the port delays counted from the ideal clock, every input-fed flop and macro pin missed hold by up to 379 ps against a clock insertion delay of about 390 ps, and hold repair reached its buffer limit after 6,676 buffers. The SDC now counts the port delays from the clock at one of the unit's registers; the second run (26,102 cells with the unit's register block) then passed clock-tree synthesis with 3,120 hold buffers and no setup violation, and was still in detailed routing (7,970 violations after the first pass) when this revision was made |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
