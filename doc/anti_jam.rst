@@ -151,13 +151,17 @@ with ``z18`` and ``m`` of section 0 as the previous frame left them:
    w    = sat(x3 - pred, 16)
    e    = en0 ? min(rnd(env(w), 3), 4095)
               : max(|xd_i|, |xd_q|) + (min(|xd_i|, |xd_q|) >> 1)      (12-bit unsigned)
-   u    = hit ? pred : x3
-   q    = sat(rnd(p, 8) + (((u << 8) - rnd(p, 8)) >>> m), 24)
+   q    = trip ? sat(x3 << 8, 24)
+        : hit  ? hold(p, z18)
+        :        sat(rnd(p, 8) + (((x3 << 8) - rnd(p, 8)) >>> m), 24)
 
 ``en0`` is the ``en`` of section 0 as the previous frame left it, and 0 while section 0 is disabled.
-``env`` is the 16-bit envelope of the notch sections. The predictor runs whenever the blanker is on, so
-it is ready when section 0 engages. A hit feeds it its own prediction, as a blanked sample does in a
-section, so a pulse does not disturb it.
+``env`` is the 16-bit envelope of the notch sections and ``hold`` is the propagation of a blanked
+sample given under the notch cascade. The predictor runs whenever the blanker is on, so it is ready
+when section 0 engages. On a hit it advances by the zero's angle at unit gain, as a blanked sample
+does in a section, so a pulse neither disturbs it nor lets it decay. A prediction that decays by
+``|z0|`` on every hit would fall short of the interferer after a long pulse, and every later sample
+would then be a hit. ``trip`` (below) re-seeds it from the input.
 
 The noise floor ``F`` is 20-bit unsigned with 8 fractional bits and resets to full scale
 (``0xFFF00``). A sample is over threshold when
@@ -172,19 +176,34 @@ cleared by reset), so ``factor`` can sit close to the noise without isolated noi
 A pulse edge is over threshold on consecutive samples, and its first sample over threshold is still
 covered by ``pre``. In fixed mode ``over`` is the comparison of the sample alone.
 
-The raw flag is ``raw = over | (clip_blank & clipped)``. A run counter ``r`` (16-bit) bounds
-continuous blanking:
+The raw flag is ``raw = over | (clip_blank & clipped)``. Blanking comes in episodes, and each episode
+is bounded. An episode starts with a raw sample and ends only after 32 consecutive quiet samples,
+which have neither ``raw`` nor the post extension (``p_e`` > 0, as the previous sample left it). A
+run counter ``r`` (16-bit) counts every sample of the episode, raw or not, and a quiet counter ``k``
+(6-bit) counts the quiet samples:
 
 .. code-block:: text
 
-   r_next = raw ? min(r + 1, max_run) : 0
+   quiet  = !raw & (p_e == 0)
+   k_next = quiet ? min(k + 1, 32) : 0
+   r_next = ((r == 0) & !raw) | (k_next == 32) ? 0 : min(r + 1, max_run)
    hit    = raw & (r_next < max_run)
+   trip   = (r_next == max_run) & (r != max_run)
 
-In the sample where ``r_next`` first reaches ``max_run`` (``r`` = ``max_run`` - 1 and ``raw``), the
-floor is re-seeded to ``F = e << 8`` and the sticky ``CONTINUOUS`` status bit is set. Later raw samples
-of the same run are no hits. In adaptive mode the re-seeded floor ends the run for a steady
-interferer. In fixed mode and for clipping the run ends only when the condition does, but blanking
-stops after ``max_run`` - 1 hits. ``max_run`` is used clamped to 2 to 65535.
+So the hits of an episode lie in its first ``max_run`` - 1 samples, however single clean samples
+interrupt them. In the trip sample the floor is re-seeded to ``F = e << 8``, the predictor ``q`` is
+re-seeded from the input and the sticky ``CONTINUOUS`` status bit is set. No sample of the episode
+after the trip is a hit, and the episode then ends 32 quiet samples after its last raw sample and post
+extension. For a steady interferer in adaptive mode the re-seeded floor and predictor end the raw
+samples. In fixed mode and for clipping the episode lasts as long as the condition does, with no hit
+after the trip. ``max_run`` is used clamped to 2 to 65535.
+
+A hit at sample ``j`` blanks samples ``j - pre`` to ``j + post`` (below), so an episode that starts at
+``a`` blanks only samples ``a - pre`` to ``a + max_run - 2 + post``, and the blanked samples of two
+episodes are at least ``32 - pre`` unblanked samples apart. Blanking that a pulse starts therefore
+ends within ``max_run + pre + post`` samples of the pulse's first raw sample, whatever follows. In any
+window of ``max_run - 1 + pre + post`` + ``32 - pre`` samples a band blanks at most
+``max_run - 1 + pre + post`` samples.
 
 The floor follows the envelope on samples that are neither hits nor inside the post extension of a
 hit. An entry-side counter ``p_e`` (8-bit) gives the extension:
@@ -223,8 +242,8 @@ So a hit at ``j`` blanks samples ``j - pre`` to ``j + post``. ``pre`` is used cl
 ``post`` is 0 to 255. The decision stage counts blanked samples. The sample value passes unchanged
 and the blank flag travels with it. The block output of a blanked sample is zero.
 
-With the blanker off, ``hit`` is 0 and ``F``, ``r``, ``p_e``, ``h``, ``q`` and the over-threshold flag
-hold their values. Hits already in the look-ahead line and the post counter still drain through the
+With the blanker off, ``hit`` and ``trip`` are 0 and ``F``, ``r``, ``k``, ``p_e``, ``h``, ``q`` and the
+over-threshold flag hold their values. Hits already in the look-ahead line and the post counter still drain through the
 decision stage.
 
 Notch cascade
@@ -291,7 +310,7 @@ For input ``x`` with blank flag ``b``, complex products written out in real part
    pred = sat(rnd(p, 16), 16)
    u    = b ? pred : x
    v    = sat(u - pred, 16)
-   t'   = sat(rnd(p, 8) + (((u << 8) - rnd(p, 8)) >>> m), 24)
+   t'   = b ? hold(p, z18) : sat(rnd(p, 8) + (((u << 8) - rnd(p, 8)) >>> m), 24)
    out  = en ? v : u
 
 The section passes ``out``, ``b`` and its ``en`` (as ``prev_en``) to the next section, and section 2
@@ -299,6 +318,23 @@ passes ``out`` and ``b`` to the gain stage.
 The state then advances: ``t2 = t16``, ``t = t'``, ``v1 = v``. A blanked sample therefore feeds the
 section its own prediction ``z0 t[n-1]``, which is ``z0 x[n-1]`` for a steady interferer, so the
 recursion stays in phase with it and the block output is zero.
+
+On a blanked sample the predictor advances by ``z0`` scaled to unit magnitude, so it keeps the
+interferer's amplitude through a blank of any length. The scale ``g`` is the second-order expansion
+of ``1 / |z0|`` about 1, with the deviation clamped to 1/16:
+
+.. code-block:: text
+
+   a         = z18r^2 + z18i^2                             (32 fractional bits)
+   eps       = min(max(2^32 - a, -2^28), 2^28)             (signed, 32 fractional bits)
+   e20       = eps >>> 12                                  (signed, 20 fractional bits)
+   g         = 2^20 + (eps >>> 13) + ((3 * e20 * e20) >>> 23)        (unsigned, 20 fractional bits)
+   hold(p, z18) = sat(rnd(rnd(p, 8) * g, 20), 24)          (each component)
+
+For ``|z0|`` above 0.99, ``g |z0|`` is within 4e-6 of 1, so over 2,000 blanked samples the
+prediction keeps its amplitude within 1%. Fed with ``u = pred`` alone, it would decay by ``|z0|``
+per sample (to 2% of the interferer after 1,000 samples at ``|z0|`` = 0.996), and the section would
+release the interferer after the blank.
 
 Unless ``b`` is set, the zero adapts with the gradient of the previous sample (delayed normalized
 stochastic gradient), normalized by the leading one of the regressor's envelope, and is held inside
@@ -436,7 +472,7 @@ A commit keeps all state, with these exceptions, each applied before the frame p
    * - DC removal turned on or off
      - ``D`` cleared
    * - blanker turned on
-     - ``F`` set to full scale, ``r``, ``p_e``, ``h``, ``q`` and the over-threshold flag cleared
+     - ``F`` set to full scale, ``r``, ``k``, ``p_e``, ``h``, ``q`` and the over-threshold flag cleared
    * - a notch section enable changed
      - that section's state cleared (``z0`` = 0, disengaged, ``dwell`` = 0)
    * - gain loop turned on
@@ -643,7 +679,7 @@ Interrupt
 
 The status bits are sticky and cleared by writing one. ``STATS_READY`` sets with each latched set,
 ``ENGAGE`` and ``RELEASE`` with any section's event, ``BLANK_FRAC`` as described under statistics,
-``OVERRUN`` with a dropped strobe and ``CONTINUOUS`` with a blanker run that reaches ``max_run``. A
+``OVERRUN`` with a dropped strobe and ``CONTINUOUS`` with a blanker episode that trips at ``max_run``. A
 status bit that sets in the cycle of a write that clears it stays set.
 
 Units
@@ -727,6 +763,13 @@ off.
        settings; the blanked count within the bound that the model computes from the pulse envelope,
        threshold, ``pre`` and ``post``; every pulse counted exactly once
      - ``aj-targets::test_pulse_pairs``
+   * - blanking ends, every pattern of hits
+     - every episode blanks only samples ``a - pre`` to ``a + max_run - 2 + post`` of its start ``a``;
+       after a pulse on an engaged zero the blanked fraction is back at its no-interference level
+       within ``max_run + pre + post`` samples of the pulse's first raw sample; in any window of
+       ``max_run + post + 31`` samples at most ``max_run - 1 + pre + post`` blanked
+     - ``aj-top::test_blank_ends_after_pulse_on_cw``, ``aj-top::test_long_pulses_engaged_zero``, the
+       window assertion of ``cph_aj_blank``
    * - CW at J/N 40 dB on L5 together with the pulse pairs at peak J/N 60 dB
      - at most 2.5 dB loss, and the notch stays engaged through every blank
      - ``aj-targets::test_cw_and_pulses``
