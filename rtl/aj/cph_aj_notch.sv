@@ -92,7 +92,6 @@ module cph_aj_notch
   logic           [     TagWidth-1:0] hist_tag_bits;
   tag_t                               hist_tag;
   zero_t                              hist_zero;
-  predictor_t                         hist_t;
   notch_iq_t                          hist_t2;
   notch_iq_t                          hist_v1;
   logic                               out_valid;
@@ -107,6 +106,7 @@ module cph_aj_notch
   logic                               engage_valid;
   logic           [     TagWidth-1:0] engage_tag_bits;
   tag_t                               engage_tag;
+  predictor_t                         t_next;
   logic                               en_next;
   logic           [   DwellWidth-1:0] dwell_next;
   logic                               engage_event;
@@ -177,7 +177,6 @@ module cph_aj_notch
       .hist_valid_o  (hist_valid),
       .hist_tag_o    (hist_tag_bits),
       .zero_o        (hist_zero),
-      .t_o           (hist_t),
       .t2_o          (hist_t2),
       .v1_o          (hist_v1),
       .out_valid_o   (out_valid),
@@ -189,6 +188,7 @@ module cph_aj_notch
       .aout_o        (aout_next),
       .engage_valid_o(engage_valid),
       .engage_tag_o  (engage_tag_bits),
+      .t_o           (t_next),
       .en_o          (en_next),
       .dwell_o       (dwell_next),
       .engage_o      (engage_event),
@@ -216,7 +216,6 @@ module cph_aj_notch
     end else begin
       if (hist_valid) begin
         zero_q[hist_tag.section] <= hist_zero;
-        t_q[hist_tag.section]    <= hist_t;
         t2_q[hist_tag.section]   <= hist_t2;
         v1_q[hist_tag.section]   <= hist_v1;
       end
@@ -227,6 +226,7 @@ module cph_aj_notch
         aout_q[aout_tag.section] <= aout_next;
       end
       if (engage_valid) begin
+        t_q[engage_tag.section]     <= t_next;
         en_q[engage_tag.section]    <= en_next;
         dwell_q[engage_tag.section] <= dwell_next;
       end

@@ -15,12 +15,11 @@ module cph_aj_notch_datapath
     input section_state_t                state_i,
     input band_cfg_t                     cfg_i,
 
-    output logic                      hist_valid_o,
-    output logic       [TagWidth-1:0] hist_tag_o,
-    output zero_t                     zero_o,
-    output predictor_t                t_o,
-    output notch_iq_t                 t2_o,
-    output notch_iq_t                 v1_o,
+    output logic                     hist_valid_o,
+    output logic      [TagWidth-1:0] hist_tag_o,
+    output zero_t                    zero_o,
+    output notch_iq_t                t2_o,
+    output notch_iq_t                v1_o,
 
     output logic                            out_valid_o,
     output logic        [     TagWidth-1:0] out_tag_o,
@@ -31,12 +30,13 @@ module cph_aj_notch_datapath
     output logic [     TagWidth-1:0] aout_tag_o,
     output logic [EnvelopeWidth-1:0] aout_o,
 
-    output logic                  engage_valid_o,
-    output logic [  TagWidth-1:0] engage_tag_o,
-    output logic                  en_o,
-    output logic [DwellWidth-1:0] dwell_o,
-    output logic                  engage_o,
-    output logic                  release_o
+    output logic                        engage_valid_o,
+    output logic       [  TagWidth-1:0] engage_tag_o,
+    output predictor_t                  t_o,
+    output logic                        en_o,
+    output logic       [DwellWidth-1:0] dwell_o,
+    output logic                        engage_o,
+    output logic                        release_o
 );
 
   localparam int unsigned Stages = 8;
@@ -70,6 +70,21 @@ module cph_aj_notch_datapath
   localparam int unsigned MarginBase = 30;
   localparam int unsigned BoundShift = 10;
 
+  // unit scale of a blanked sample
+  localparam int unsigned EpsLimit = UnitSquare - 3;
+  localparam int unsigned EpsShift = 12;
+  localparam int unsigned UnitFrac = 20;
+  localparam int unsigned E20Width = EpsLimit - EpsShift + 2;
+  localparam int unsigned E2Width = 2 * (EpsLimit - EpsShift) - UnitFrac + 2;
+  localparam int unsigned E3Width = 3 * (EpsLimit - EpsShift) - 2 * UnitFrac + 2;
+  localparam int unsigned E3ProductWidth = E2Width + E20Width;
+  localparam int unsigned E2TermShift = 3;
+  localparam int unsigned E3TermShift = 4;
+  localparam int unsigned ScaleWidth = UnitFrac + 1;
+  localparam int unsigned ScaleSumWidth = ScaleWidth + E3TermShift;
+  localparam int unsigned HoldTapWidth = FeedbackWidth - 1;
+  localparam int unsigned HoldProductWidth = HoldTapWidth + ScaleWidth + 1;
+
   // envelopes and ratios
   localparam int unsigned ShiftWidth = 4;
   localparam int unsigned MaxPoleShift = 12;
@@ -85,6 +100,10 @@ module cph_aj_notch_datapath
   localparam logic signed [NotchWidth-1:0] SampleMax = {1'b0, {(NotchWidth - 1) {1'b1}}};
   localparam logic signed [NotchWidth-1:0] SampleMin = {1'b1, {(NotchWidth - 1) {1'b0}}};
   localparam logic signed [StepWidth-1:0] StepMax = {1'b0, {(StepWidth - 1) {1'b1}}};
+  localparam logic signed [E20Width-1:0] E20Max = E20Width'(1 << (EpsLimit - EpsShift));
+  localparam logic signed [E20Width-1:0] E20Min = -E20Max;
+  localparam logic [ScaleSumWidth-1:0] ScaleUnit = ScaleSumWidth'(1 << (UnitFrac + E3TermShift));
+  localparam logic signed [HoldProductWidth-1:0] HoldHalf = HoldProductWidth'(1 << (UnitFrac - 1));
 
   typedef struct packed {
     logic signed [ZeroProductWidth-1:0] i;
@@ -136,6 +155,11 @@ module cph_aj_notch_datapath
   } magnitude_t;
 
   typedef struct packed {
+    logic signed [HoldProductWidth-1:0] i;
+    logic signed [HoldProductWidth-1:0] q;
+  } hold_products_t;
+
+  typedef struct packed {
     logic [TagWidth-1:0]       tag;
     logic                      active;
     section_in_t               in;
@@ -178,6 +202,13 @@ module cph_aj_notch_datapath
     logic [EnvelopeWidth-1:0]  aout_next;
     logic [LevelWidth-1:0]     engage_level;
     logic [LevelWidth-1:0]     release_level;
+    logic [BoundWidth-1:0]     eps_sum;
+    logic [E20Width-1:0]       e20;
+    logic [E2Width-1:0]        e2;
+    logic [E3Width-1:0]        e3;
+    logic [E2Width-1:0]        e2_term;
+    logic [ScaleWidth-1:0]     gu;
+    hold_products_t            hold_products;
   } visit_t;
 
   // rounding and saturation
@@ -341,7 +372,7 @@ module cph_aj_notch_datapath
     s1_d.dwell_next = (&s1_q.state.dwell) ? s1_q.state.dwell : s1_q.state.dwell + 1'b1;
   end
 
-  // S2: complex sums, prediction, bound test, step shift
+  // S2: complex sums, prediction, bound test, step shift, unit deviation
   logic signed [RoundSumWidth-1:0] pred_i;
   logic signed [RoundSumWidth-1:0] pred_q;
   logic signed [RoundSumWidth-1:0] feedback_i;
@@ -369,6 +400,8 @@ module cph_aj_notch_datapath
 
     bound_sum = BoundWidth'(s2_q.squares.i) + BoundWidth'(s2_q.squares.q) + $signed(s2_q.bound);
     s2_d.over = !bound_sum[BoundWidth-1];
+    s2_d.eps_sum = (BoundWidth'(1) << UnitSquare) - BoundWidth'(s2_q.squares.i) -
+        BoundWidth'(s2_q.squares.q);
 
     // The maximum of the two envelopes is replaced by their OR, which has the same leading one and
     // needs no compare ahead of the encoder.
@@ -379,7 +412,9 @@ module cph_aj_notch_datapath
         StepShiftWidth'(s2_q.mu_shift) - StepShiftWidth'(1);
   end
 
-  // S3: input or prediction, prediction error, predictor error, zero step and bound
+  // S3: input or prediction, prediction error, predictor error, zero step and bound, e20 clamp
+  logic signed [BoundWidth-1:0] e20_wide;
+
   always_comb begin
     s3_d = s3_q;
 
@@ -403,6 +438,17 @@ module cph_aj_notch_datapath
     s3_d.step.i = saturate_step($signed({s3_q.g.i, StepScale'(0)}) >>> s3_q.step_shift);
     s3_d.step.q = saturate_step($signed({s3_q.g.q, StepScale'(0)}) >>> s3_q.step_shift);
 
+    // Clamping eps >>> 12 gives the same e20 as clamping eps, because both limits are multiples
+    // of 2^12.
+    e20_wide = $signed(s3_q.eps_sum) >>> EpsShift;
+    if (e20_wide > BoundWidth'(E20Max)) begin
+      s3_d.e20 = E20Max;
+    end else if (e20_wide < BoundWidth'(E20Min)) begin
+      s3_d.e20 = E20Min;
+    end else begin
+      s3_d.e20 = E20Width'(e20_wide);
+    end
+
     // z - (z >>> 10) never leaves the zero's range
     s3_d.bounded = s3_q.state.z;
     if (s3_q.over) begin
@@ -411,9 +457,10 @@ module cph_aj_notch_datapath
     end
   end
 
-  // S4: state advance, error magnitude, input envelope
-  logic signed [StepWidth-1:0] zero_sum_i;
-  logic signed [StepWidth-1:0] zero_sum_q;
+  // S4: state advance, error magnitude, input envelope, e2
+  logic signed [  StepWidth-1:0] zero_sum_i;
+  logic signed [  StepWidth-1:0] zero_sum_q;
+  logic signed [SquareWidth-1:0] e20_square;
 
   always_comb begin
     s4_d = s4_q;
@@ -435,6 +482,9 @@ module cph_aj_notch_datapath
       s4_d.state.z.q = saturate_zero(zero_sum_q);
     end
 
+    e20_square = SquareWidth'($signed(s4_q.e20)) * SquareWidth'($signed(s4_q.e20));
+    s4_d.e2 = E2Width'(e20_square >> UnitFrac);
+
     s4_d.v_magnitude.i = magnitude(s4_q.v.i);
     s4_d.v_magnitude.q = magnitude(s4_q.v.q);
 
@@ -452,10 +502,11 @@ module cph_aj_notch_datapath
     end
   end
 
-  // S5: section output, input envelope update, output envelope
-  notch_iq_t                   section_out;
-  logic                        section_en;
-  logic      [EnvSumWidth-1:0] ain_sum;
+  // S5: section output, input envelope update, output envelope, e3 and the e2 term
+  notch_iq_t                        section_out;
+  logic                             section_en;
+  logic        [   EnvSumWidth-1:0] ain_sum;
+  logic signed [E3ProductWidth-1:0] e3_product;
 
   always_comb begin
     s5_d = s5_q;
@@ -476,13 +527,18 @@ module cph_aj_notch_datapath
       s5_d.ain_next = EnvelopeWidth'(ain_sum >> s5_q.pow_shift);
     end
 
+    e3_product = E3ProductWidth'($signed(s5_q.e2)) * E3ProductWidth'($signed(s5_q.e20));
+    s5_d.e3 = E3Width'(e3_product >>> UnitFrac);
+    s5_d.e2_term = (s5_q.e2 + (s5_q.e2 << 1)) >> E2TermShift;
+
     s5_d.v_envelope = envelope(s5_q.v_magnitude);
     s5_d.aout_weighted = (EnvSumWidth'(s5_q.state.aout) << s5_q.pow_shift) -
         EnvSumWidth'(s5_q.state.aout);
   end
 
-  // S6: output envelope update
-  logic [EnvSumWidth-1:0] aout_sum;
+  // S6: output envelope update, unit scale
+  logic [  EnvSumWidth-1:0] aout_sum;
+  logic [ScaleSumWidth-1:0] gu_sum;
 
   always_comb begin
     s6_d = s6_q;
@@ -494,16 +550,28 @@ module cph_aj_notch_datapath
     end else if (!s6_q.in.blank) begin
       s6_d.aout_next = EnvelopeWidth'(aout_sum >> s6_q.pow_shift);
     end
+
+    // The sum is taken at four more fractional bits, so that one add tree gives the rounded-down
+    // 5 e3 / 16 next to the other terms, which are whole. eps >>> 13 is e20 >>> 1.
+    gu_sum = ScaleUnit + (ScaleSumWidth'($signed(s6_q.e20) >>> 1) << E3TermShift) +
+        (ScaleSumWidth'(s6_q.e2_term) << E3TermShift) + ScaleSumWidth'($signed(s6_q.e3)) +
+        (ScaleSumWidth'($signed(s6_q.e3)) << 2);
+    s6_d.gu = ScaleWidth'(gu_sum >> E3TermShift);
   end
 
-  // S7: ratio products
+  // S7: ratio products, hold products
   always_comb begin
     s7_d = s7_q;
     s7_d.engage_level = LevelWidth'(s7_q.aout_next) * LevelWidth'(s7_q.engage_ratio);
     s7_d.release_level = LevelWidth'(s7_q.aout_next) * LevelWidth'(s7_q.release_ratio);
+
+    s7_d.hold_products.i = HoldProductWidth'($signed(s7_q.feedback.i[HoldTapWidth-1:0])) *
+        HoldProductWidth'($signed({1'b0, s7_q.gu}));
+    s7_d.hold_products.q = HoldProductWidth'($signed(s7_q.feedback.q[HoldTapWidth-1:0])) *
+        HoldProductWidth'($signed({1'b0, s7_q.gu}));
   end
 
-  // S8: engage and release
+  // S8: engage and release, predictor of a blanked sample
   logic [LevelWidth-1:0] input_level;
   logic                  on;
   logic                  off;
@@ -536,6 +604,19 @@ module cph_aj_notch_datapath
     end
   end
 
+  logic signed [HoldProductWidth-1:0] hold_sum_i;
+  logic signed [HoldProductWidth-1:0] hold_sum_q;
+
+  always_comb begin
+    hold_sum_i = s8_q.hold_products.i + HoldHalf;
+    hold_sum_q = s8_q.hold_products.q + HoldHalf;
+    t_o = s8_q.state.t;
+    if (s8_q.active && s8_q.in.blank) begin
+      t_o.i = saturate_predictor(PredictorSumWidth'(hold_sum_i >>> UnitFrac));
+      t_o.q = saturate_predictor(PredictorSumWidth'(hold_sum_q >>> UnitFrac));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -559,7 +640,6 @@ module cph_aj_notch_datapath
   assign hist_valid_o   = valid_q[4];
   assign hist_tag_o     = s4_q.tag;
   assign zero_o         = s4_d.state.z;
-  assign t_o            = s4_d.state.t;
   assign t2_o           = s4_d.state.t2;
   assign v1_o           = s4_d.state.v1;
 
@@ -576,7 +656,9 @@ module cph_aj_notch_datapath
   assign aout_tag_o     = s6_q.tag;
   assign aout_o         = s6_d.aout_next;
 
-  // engage state at the end of S8
+  // engage state and predictor at the end of S8
+  // The predictor is written back eight cycles after its read, and not with the zero, because the
+  // unit scale needs five stages after the squares. The section's next read is nine cycles later.
   assign engage_valid_o = valid_q[8];
   assign engage_tag_o   = s8_q.tag;
 
