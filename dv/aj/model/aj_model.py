@@ -16,6 +16,7 @@ QUANT_LAG = LATENCY
 
 MAX_PRE = 8
 PULSE_HOLDOFF = 32
+EPISODE_QUIET = 32
 FLOOR_FULL_SCALE = 0xFFF00
 MANTISSA = (128, 134, 140, 146, 152, 159, 166, 173, 181, 189, 197, 206, 215, 225, 235, 245)
 RESET_GAIN = 160
@@ -139,6 +140,20 @@ def z18(z):
     return sat(rnd(z, 8), 18)
 
 
+def unit_scale(zr, zi):
+    """gu of a zero (18-bit parts): 1 / |z0| to third order, 20 fractional bits."""
+    eps = clamp((1 << 32) - (zr * zr + zi * zi), -(1 << 29), 1 << 29)
+    e20 = eps >> 12
+    e2 = (e20 * e20) >> 20
+    e3 = (e2 * e20) >> 20
+    return (1 << 20) + (eps >> 13) + ((3 * e2) >> 3) + ((5 * e3) >> 4)
+
+
+def hold(p8, scale):
+    """One component of hold(p, z18), from p8 = rnd(p, 8) and scale = unit_scale(z18) (gu)."""
+    return sat((p8 * scale + (1 << 19)) >> 20, 24)
+
+
 @dataclass
 class BandConfig:
     """Field values of one band's configuration, as written (unclamped)."""
@@ -238,7 +253,9 @@ class Band:
         # blanker entry
         self.floor = FLOOR_FULL_SCALE
         self.run = 0
+        self.quiet = 0
         self.post_entry = 0
+        self.hit_last = 0
         self.holdoff = 0
         self.over_last = 0
         self.pred_i = 0
@@ -275,8 +292,10 @@ class Band:
             self.dc_i = self.dc_q = 0
         if new.blank_en and not old.blank_en:
             self.floor = FLOOR_FULL_SCALE
-            self.run = self.post_entry = self.holdoff = self.over_last = 0
+            self.run = self.quiet = self.post_entry = self.holdoff = self.over_last = 0
             self.pred_i = self.pred_q = 0
+        elif new.blank_en and old.blank_en and (old.pre, old.post, old.max_run) != (new.pre, new.post, new.max_run):
+            self.run = self.quiet = 0
         for k in range(NUM_SECTIONS):
             if (old.notch_en ^ new.notch_en) >> k & 1:
                 self.sections[k].clear()
@@ -295,8 +314,8 @@ class Band:
         d_i, d_q = self.dc_i, self.dc_q
         shift = clamp(cfg.dc_shift, 8, 24)
         dc_en = cfg.dc_en
-        # the blanker's post counter as its entry stage left it in the previous frame
-        hold = cfg.blank_en and self.post_entry > 0
+        # the blanker's hit and post counter as its entry stage left them in the previous frame
+        hold = cfg.blank_en and (self.hit_last or self.post_entry > 0)
         for a, b in zip(xi, xq):
             if dc_en:
                 ri = sat(a - ((d_i + 32768) >> 16), 12)
@@ -320,8 +339,9 @@ class Band:
         if not cfg.blank_en:
             for xi, xq, _ in samples:
                 out.append((xi, xq, 0))
+            self.hit_last = 0
             return out
-        floor, run, post_e, holdoff = self.floor, self.run, self.post_entry, self.holdoff
+        floor, run, quiet, post_e, holdoff = self.floor, self.run, self.quiet, self.post_entry, self.holdoff
         over_last, pred_i, pred_q = self.over_last, self.pred_i, self.pred_q
         fixed = cfg.fixed_mode
         factor = cfg.factor
@@ -335,8 +355,10 @@ class Band:
         # section 0 as the previous frame left it
         first = self.sections[0]
         ci, cq = z18(first.zi), z18(first.zq)
+        scale = unit_scale(ci, cq)
         cancel = first.en and cfg.notch_en & 1
         pulses = 0
+        hit = self.hit_last
         for j, (xi, xq, clip) in enumerate(samples):
             # prediction error against the first section's zero
             si = sat(rnd(pred_i, 8), 16)
@@ -361,15 +383,24 @@ class Band:
             over = over_now if fixed else over_now and over_last
             over_last = over_now
             raw = over or (clip_blank and clip)
-            if raw:
-                run_next = run + 1 if run + 1 < max_run else max_run
-            else:
+
+            # episode: every sample counts until 32 quiet ones in a row
+            if raw or post_e:
+                quiet = 0
+            elif quiet < EPISODE_QUIET:
+                quiet += 1
+            # only a raw sample takes r to max_run, so a quiet tail never trips
+            if (run == 0 and not raw) or quiet == EPISODE_QUIET:
                 run_next = 0
+            elif run == max_run:
+                run_next = max_run
+            else:
+                run_next = min(run + 1, max_run if raw else max_run - 1)
             hit = raw and run_next < max_run
-            reseed = raw and run == max_run - 1
+            trip = raw and run == max_run - 1
             frozen = hit or post_e > 0
             post_e = post if hit else (post_e - 1 if post_e > 0 else 0)
-            if reseed:
+            if trip:
                 floor = e << 8
                 continuous.append(frame0 + j)
             elif not fixed and not frozen:
@@ -382,13 +413,17 @@ class Band:
                 holdoff -= 1
             run = run_next
 
-            # the predictor takes its own prediction in place of a hit
-            ui, uq = (predi, predq) if hit else (x3i, x3q)
             ri, rq = rnd(pi, 8), rnd(pq, 8)
-            pred_i = sat(ri + (((ui << 8) - ri) >> m), 24)
-            pred_q = sat(rq + (((uq << 8) - rq) >> m), 24)
+            if trip:
+                pred_i, pred_q = sat(x3i << 8, 24), sat(x3q << 8, 24)
+            elif hit:
+                pred_i, pred_q = hold(ri, scale), hold(rq, scale)
+            else:
+                pred_i = sat(ri + (((x3i << 8) - ri) >> m), 24)
+                pred_q = sat(rq + (((x3q << 8) - rq) >> m), 24)
             out.append((xi, xq, 1 if hit else 0))
-        self.floor, self.run, self.post_entry, self.holdoff = floor, run, post_e, holdoff
+        self.floor, self.run, self.quiet, self.post_entry, self.holdoff = floor, run, quiet, post_e, holdoff
+        self.hit_last = 1 if hit else 0
         self.over_last, self.pred_i, self.pred_q = over_last, pred_i, pred_q
         self.acc.pulses += pulses
         return out
@@ -457,9 +492,15 @@ class Band:
             vq = 32767 if vq > 32767 else -32768 if vq < -32768 else vq
             pi = (pi + 128) >> 8
             pq = (pq + 128) >> 8
-            next_i = pi + (((ui << 8) - pi) >> m)
+            if b:
+                # unit gain through a blank, so a long one does not let the prediction decay
+                scale = unit_scale(ci, cq)
+                next_i = (pi * scale + 524288) >> 20
+                next_q = (pq * scale + 524288) >> 20
+            else:
+                next_i = pi + (((ui << 8) - pi) >> m)
+                next_q = pq + (((uq << 8) - pq) >> m)
             next_i = 8388607 if next_i > 8388607 else -8388608 if next_i < -8388608 else next_i
-            next_q = pq + (((uq << 8) - pq) >> m)
             next_q = 8388607 if next_q > 8388607 else -8388608 if next_q < -8388608 else next_q
             if en:
                 out.append((vi, vq, b))
@@ -632,7 +673,7 @@ class RunResult:
     out_i, out_q: int8 arrays [frame, band] of the 4-bit output driven with each frame's output strobe.
     gain, engaged: uint8 arrays [frame, band] of the gain code and engaged-section mask after the frame.
     stats: StatsSet list latched in these frames. events: Event list. continuous: (frame, band) list of
-    blanker runs that reached max_run.
+    blanker episodes that tripped at max_run.
     """
     first_frame: int
     out_i: np.ndarray

@@ -237,6 +237,17 @@ def test_pulse_counted_over_twice_the_threshold(level, pulses):
     assert result.stats[0].bands[0].pulses == pulses
 
 
+def test_dc_holds_after_a_hit_without_post():
+    cfg = am.BandConfig.from_words(am.band_words(dc_shift=8, blank_en=1, post=0))
+    band = am.Band(0)
+    band.hit_last = 1
+    band.stage_input([100], [0], cfg)
+    assert band.dc_i == 0
+    band.hit_last = 0
+    band.stage_input([100], [0], cfg)
+    assert band.dc_i == (100 << 16) >> 8
+
+
 def test_dc_holds_while_the_post_counter_runs():
     on = am.BandConfig.from_words(am.band_words(dc_shift=8, blank_en=1))
     off = am.BandConfig.from_words(am.band_words(dc_shift=8, blank_en=0))
@@ -288,6 +299,167 @@ def test_pulse_on_an_engaged_cw_is_blanked_against_the_noise():
 def test_pulse_on_a_cw_without_section_0_is_measured_against_the_cw():
     _, pulsed = pulse_on_cw(6)
     assert window_counts(pulsed, 10000) == (0, 0)
+
+
+# blanking episodes
+
+def episode_run(raw, count, **fields):
+    """Band 0 in fixed mode on 300 LSB with 1500 LSB on the raw samples."""
+    model = block(gain=200, blank_en=1, fixed_mode=1, fixed_threshold=1000, **fields)
+    samples = np.full(count, 300)
+    samples[np.asarray(raw, dtype=np.int64)] = 1500
+    return model, model.run(*band0(samples))
+
+
+def spread(hits, pre, post):
+    return sorted({j for h in hits for j in range(h - pre, h + post + 1)})
+
+
+def test_single_clean_samples_do_not_restart_the_run():
+    # raw on every other sample: the clean ones count in the episode, so only its first
+    # max_run - 1 samples can hit, and the first raw sample after them trips
+    max_run = 50
+    raw = np.arange(300, 700, 2)
+    model, result = episode_run(raw, 1000, pre=0, post=0, max_run=max_run)
+    assert blank_positions(result).tolist() == [j for j in raw if j <= 300 + max_run - 2]
+    assert result.continuous == [(300 + max_run + am.ENTRY_LAG, 0)]
+
+
+@pytest.mark.parametrize("gap,second_hits", [(31, 8), (32, 40)])
+def test_32_quiet_samples_end_an_episode(gap, second_hits):
+    # after 31 quiet samples the second burst is samples 41 on of the first episode, which trips at
+    # its 50th; after 32 it starts an episode of its own, whose quiet tail cannot trip it
+    max_run = 50
+    first = np.arange(100, 110)
+    second = np.arange(110 + gap, 150 + gap)
+    model, result = episode_run(np.concatenate([first, second]), 400, pre=0, post=0, max_run=max_run)
+    assert blank_positions(result).tolist() == first.tolist() + second[:second_hits].tolist()
+    trips = [(100 + max_run - 1 + am.ENTRY_LAG, 0)] if gap < am.EPISODE_QUIET else []
+    assert result.continuous == trips
+
+
+@pytest.mark.parametrize("post", [0, 20])
+def test_post_extension_keeps_an_episode_alive(post):
+    # 40 clean samples end the episode only when the post extension does not run through them
+    max_run = 60
+    first = np.arange(100, 110)
+    second = np.arange(150, 190)
+    model, result = episode_run(np.concatenate([first, second]), 400, pre=0, post=post, max_run=max_run)
+    hits = first.tolist() + [j for j in second if post == 0 or j <= 100 + max_run - 2]
+    assert blank_positions(result).tolist() == spread(hits, 0, post)
+    assert result.continuous == ([(100 + max_run - 1 + am.ENTRY_LAG, 0)] if post else [])
+
+
+def test_no_hit_after_a_trip():
+    # the burst 20 samples after the long one is still its episode, the one 40 samples later is not
+    max_run = 50
+    raw = np.r_[300:600, 620:630, 670:680]
+    model, result = episode_run(raw, 1000, pre=2, post=4, max_run=max_run)
+    hits = list(range(300, 300 + max_run - 1)) + list(range(670, 680))
+    assert blank_positions(result).tolist() == spread(hits, 2, 4)
+    assert result.continuous == [(300 + max_run - 1 + am.ENTRY_LAG, 0)]
+
+
+def test_commit_of_an_extension_ends_the_episode():
+    # a new post mid-run clears r, so the run starts a second episode with hits of its own
+    max_run = 50
+    model = block(gain=200, blank_en=1, fixed_mode=1, fixed_threshold=1000, pre=2, post=4, max_run=max_run)
+    samples = np.full(1000, 300)
+    samples[300:700] = 1500
+    adc_i, adc_q = band0(samples)
+    first = model.run(adc_i[:501], adc_q[:501])
+    model.configure(0, post=5)
+    model.commit(1)
+    second = model.run(adc_i[501:], adc_q[501:])
+    out = np.concatenate([first.out_i[:, 0], second.out_i[:, 0]])[LATENCY:]
+    assert np.nonzero(out == 0)[0].tolist() == list(range(298, 353)) + list(range(498, 554))
+    assert first.continuous + second.continuous == [(350, 0), (550, 0)]
+
+
+ENTRY_CFG = am.BandConfig.from_words(am.band_words(fixed_mode=1, fixed_threshold=1000, notch_en=1, max_run=10))
+
+
+def entry_band(run):
+    """Band with section 0 engaged on z18 = 65000, the blanker's predictor at q16 = 2000."""
+    band = am.Band(0)
+    band.sections[0].zi = 65000 << 8
+    band.sections[0].en = 1
+    band.pred_i = 2000 << 8
+    band.run = run
+    return band
+
+
+def test_hit_holds_the_predictor_by_hand():
+    # p = 65000 * 2000, pred = 1984, e = rnd(12000 - 1984, 3) = 1252, so a hit; eps = 69967296 gives
+    # e20 = 17081 and gu = 2^20 + 8540 + (3 * 278) >> 3 + (5 * 4) >> 4 = 1057221, so
+    # q = rnd(rnd(p, 8) gu, 20) = 512000, where feeding back pred would leave rnd(p, 8) = 507813
+    band = entry_band(0)
+    continuous = []
+    assert band.stage_entry([(1500, 0, False)], ENTRY_CFG, 7, continuous) == [(1500, 0, 1)]
+    assert am.unit_scale(65000, 0) == 1057221
+    assert (band.pred_i, band.pred_q, band.run, band.post_entry) == (512000, 0, 1, 40)
+    assert continuous == []
+
+
+def test_trip_reseeds_floor_and_predictor_by_hand():
+    band = entry_band(9)
+    continuous = []
+    assert band.stage_entry([(1500, 0, False)], ENTRY_CFG, 7, continuous) == [(1500, 0, 0)]
+    assert (band.floor, band.pred_i, band.pred_q, band.run) == (1252 << 8, 12000 << 8, 0, 10)
+    assert continuous == [7]
+
+
+def test_trip_ends_a_cw_phase_jump_on_an_engaged_zero():
+    # the predictor holds the old phase through the hits, so only the trip ends the episode
+    count = 12000
+    n = np.arange(count)
+    phase = np.where(n < 8000, 0.0, 2.0)
+    signal = 150 * np.exp(1j * (2 * np.pi * 2e6 / sig.SAMPLE_RATE * n + phase)) + sig.thermal_noise(count, 4.0, 35)
+    model = Block(bands=(0,))
+    model.configure(0, min_dwell=256, pow_shift=6)
+    model.commit(1)
+    model.write(am.GLOBAL_REGS["STATS_WINDOW"][0], 10)
+    result = model.run(*complex_band0(signal))
+    assert (result.engaged[4000:8000, 0] & 1).all()
+
+    # the first sample after the jump is over threshold alone, so the episode starts at 8001
+    assert [frame - am.ENTRY_LAG for frame, _ in result.continuous] == [8001 + 1023]
+    assert sum(s.bands[0].blanked for s in result.stats) == 1023 + 8 + 40
+
+
+def blank_flags(raw, pre, post, max_run):
+    """Blank flags of the entry and decision stages in fixed mode on a raw pattern, by sample."""
+    cfg = am.BandConfig.from_words(am.band_words(fixed_mode=1, fixed_threshold=1000, pre=pre, post=post,
+                                                 max_run=max_run, clip_blank=0, notch_en=0))
+    band = am.Band(0)
+    hits = band.stage_entry([(1500 if r else 300, 0, False) for r in raw], cfg, 0, [])
+    out = band.stage_decision(hits + [(0, 0, 0)] * am.MAX_PRE, len(hits), cfg)
+    return np.asarray([b for _, _, b in out], dtype=np.int64)
+
+
+def raw_pattern(rng, max_run, post, count):
+    """A long burst that trips, then random bursts and gaps around the lengths that end an episode."""
+    parts = [np.zeros(64, bool), np.ones(max_run + 20, bool)]
+    bursts = [1, 2, 3, 30, max_run - 2, max_run - 1, max_run, max_run + 1, 2 * max_run]
+    gaps = [1, 2, 31, 32, 33, post + 31, post + 32, post + 33, 200]
+    while sum(p.size for p in parts) < count:
+        parts.append(np.ones(int(rng.choice(bursts)) if rng.random() < 0.5 else int(rng.integers(1, 300)), bool))
+        parts.append(np.zeros(int(rng.choice(gaps)) if rng.random() < 0.7 else int(rng.integers(1, 100)), bool))
+    return np.concatenate(parts)
+
+
+@pytest.mark.parametrize("max_run", [0, 2, 65535])
+@pytest.mark.parametrize("pre,post", [(0, 0), (0, 255), (8, 0), (8, 255)])
+def test_blanked_window_bound(pre, post, max_run):
+    rng = np.random.default_rng(pre * 1000 + post + max_run)
+    used = am.clamp(max_run, 2, 65535)
+    raw = raw_pattern(rng, used, post, 5 * used + 40000)
+    blank = blank_flags(raw, pre, post, max_run)
+    window = used + post + 31
+    bound = used - 1 + pre + post
+    sums = np.cumsum(np.concatenate([[0], blank]))
+    largest = int(np.max(sums[window:] - sums[:-window]))
+    assert largest == bound, (largest, bound)
 
 
 # notch
@@ -355,6 +527,92 @@ def test_zero_bound_by_hand(z18, blank, after):
     section.zi = z18 << 8
     band.stage_notch(0, [(0, 0, blank)], am.BandConfig(), 0, [], [0, 0, 0])
     assert (section.zi, section.zq) == (after, 0)
+
+
+def test_blanked_sample_holds_the_section_by_hand():
+    # p = 65000 * 2000 and gu = 1057221, so t = rnd(rnd(p, 8) gu, 20); z, ain and dwell hold
+    band = am.Band(0)
+    section = band.sections[0]
+    section.zi, section.ti, section.ain, section.dwell = 65000 << 8, 2000 << 8, 1 << 20, 9
+    out, _ = band.stage_notch(0, [(0, 0, 1)], am.BandConfig(), 0, [], [0, 0, 0])
+    assert out == [(1984, 0, 1)]
+    assert section_state(section) == ((65000 << 8, 0), (512000, 0), (2000, 0), (0, 0))
+    assert (section.ain, section.dwell) == (1 << 20, 9)
+
+
+def unit_scale_error(zr, zi):
+    magnitude = np.hypot(zr, zi) / 2**16
+    return am.unit_scale(zr, zi) / 2**20 * magnitude - 1, magnitude
+
+
+def test_unit_scale_against_inverse_magnitude():
+    # the expansion leaves about 35/128 of the fourth power of the deviation, and the five roundings
+    # down cost at most 3.7 units of 2^-20
+    for zr in range(int(np.sqrt(7 / 8) * 2**16) + 1, int(np.sqrt(9 / 8) * 2**16), 5):
+        for zi in (0, zr // 3):
+            error, magnitude = unit_scale_error(zr, zi)
+            deviation = 1 - magnitude ** 2
+            if abs(deviation) <= 1 / 8:
+                assert abs(error) <= 0.4 * deviation ** 4 + 4 * 2.0 ** -20, (zr, zi, error)
+
+    # the deviation is clamped outside
+    assert am.unit_scale(0, 0) == am.unit_scale(60000, 0) == am.unit_scale(61000, 0)
+    assert am.unit_scale((1 << 17) - 1, 0) == am.unit_scale(70000, 0) == am.unit_scale(69600, 0)
+
+
+def zero_magnitudes(low, high):
+    """Every z18 on the real axis with |z0| in (low, high]."""
+    return range(int(low * 2**16) + 1, int(high * 2**16) + 1)
+
+
+def random_zeros(low, high, count=50000, seed=44):
+    """z18 pairs at random angles with |z0| in (low, high]."""
+    rng = np.random.default_rng(seed)
+    zeros = rng.uniform(low, high, count) * np.exp(2j * np.pi * rng.random(count)) * 2**16
+    pairs = zip(np.round(zeros.real).astype(int).tolist(), np.round(zeros.imag).astype(int).tolist())
+    return [(zr, zi) for zr, zi in pairs if low < np.hypot(zr, zi) / 2**16 <= high]
+
+
+def test_unit_scale_never_grows_the_prediction():
+    # every zero up to its bound at m = 1, |z0|^2 = 1 + 2^-3, and below down to the clamp
+    high = np.sqrt(1 + 2.0 ** -3)
+    zeros = [(zr, 0) for zr in zero_magnitudes(np.sqrt(7 / 8), high)] + random_zeros(np.sqrt(7 / 8), high)
+    worst = max(unit_scale_error(zr, zi)[0] for zr, zi in zeros)
+    assert worst < 1e-8, worst
+
+
+@pytest.mark.parametrize("m", [1, 2, 3, 6, 12])
+def test_unit_scale_within_4e6_from_099_to_102(m):
+    # up to the zero's bound at m, |z0|^2 = 1 + 2^-(2 + m), or 1.02 where the bound lies beyond
+    high = min(np.sqrt(1 + 2.0 ** -(2 + m)), 1.02)
+    zeros = [(zr, 0) for zr in zero_magnitudes(0.99, high)] + random_zeros(0.99, high)
+    worst = max(abs(unit_scale_error(zr, zi)[0]) for zr, zi in zeros)
+    assert worst <= 4e-6, worst
+
+
+@pytest.mark.parametrize("m, shortfall", [(1, 1e-4), (2, 1e-5)])
+def test_unit_scale_short_of_one_beyond_102(m, shortfall):
+    # between 1.02 and the zero's bound the left-out terms grow, and gu |z0| stays below 1
+    high = np.sqrt(1 + 2.0 ** -(2 + m))
+    zeros = [(zr, 0) for zr in zero_magnitudes(1.02, high)] + random_zeros(1.02, high)
+    errors = [unit_scale_error(zr, zi)[0] for zr, zi in zeros]
+    assert max(errors) < 1e-8 and -min(errors) <= shortfall, (max(errors), min(errors))
+
+
+@pytest.mark.parametrize("amplitude", [800, 8000])
+@pytest.mark.parametrize("magnitude", [0.9901, 0.996, 1.0, 1.0039])
+def test_long_blank_keeps_the_prediction(magnitude, amplitude):
+    # 2,000 blanked samples on tones across the band; feeding back the prediction alone would leave
+    # |z0|^2000 of it (3e-4 at 0.996)
+    for freq in (0.5e6, 2e6, -7.3e6, 18e6):
+        band = am.Band(0)
+        section = band.sections[0]
+        zero = magnitude * np.exp(2j * np.pi * freq / sig.SAMPLE_RATE) * 2**16
+        section.zi, section.zq = int(round(zero.real)) << 8, int(round(zero.imag)) << 8
+        section.ti = amplitude << 8
+        band.stage_notch(0, [(0, 0, 1)] * 2000, am.BandConfig(), 0, [], [0, 0, 0])
+        kept = abs(complex(section.ti, section.tq)) / 2**8 / amplitude
+        assert abs(kept - 1) < 0.01, (freq, kept)
 
 
 def notch_only(m=6, pow_shift=0, mu_shift=10, **fields):

@@ -42,6 +42,16 @@ def _leading_one(x):
 
 
 @njit(cache=True)
+def _unit_scale(zr, zi):
+    eps = (np.int64(1) << 32) - (zr * zr + zi * zi)
+    eps = max(min(eps, np.int64(1) << 29), -(np.int64(1) << 29))
+    e20 = eps >> 12
+    e2 = (e20 * e20) >> 20
+    e3 = (e2 * e20) >> 20
+    return (np.int64(1) << 20) + (eps >> 13) + ((3 * e2) >> 3) + ((5 * e3) >> 4)
+
+
+@njit(cache=True)
 def _section_step(state, xi, xq, b, m, mu, pow_shift, engage_ratio, release_ratio, min_dwell, limit):
     zi, zq, ti, tq, t2i, t2q, v1i, v1q, ain, aout, en, dwell = state
     ci = _sat((zi + 128) >> 8, 131071)
@@ -62,8 +72,13 @@ def _section_step(state, xi, xq, b, m, mu, pow_shift, engage_ratio, release_rati
     vq = _sat(uq - predq, 32767)
     ri = (pi + 128) >> 8
     rq = (pq + 128) >> 8
-    next_i = _sat(ri + (((ui << 8) - ri) >> m), 8388607)
-    next_q = _sat(rq + (((uq << 8) - rq) >> m), 8388607)
+    if b:
+        scale = _unit_scale(ci, cq)
+        next_i = _sat((ri * scale + 524288) >> 20, 8388607)
+        next_q = _sat((rq * scale + 524288) >> 20, 8388607)
+    else:
+        next_i = _sat(ri + (((ui << 8) - ri) >> m), 8388607)
+        next_q = _sat(rq + (((uq << 8) - rq) >> m), 8388607)
     if not b:
         gi = v1i * t2i + v1q * t2q
         gq = v1q * t2i - v1i * t2q
@@ -123,7 +138,9 @@ def _front(adc_i, adc_q, dc_en, dc_shift, blank_en, fixed, factor, fixed_thresho
     d_q = np.int64(0)
     floor = np.int64(am.FLOOR_FULL_SCALE)
     run = np.int64(0)
+    quiet = np.int64(0)
     post_e = np.int64(0)
+    hit_last = False
     holdoff = np.int64(0)
     over_last = False
     pred_i = np.int64(0)
@@ -142,7 +159,7 @@ def _front(adc_i, adc_q, dc_en, dc_shift, blank_en, fixed, factor, fixed_thresho
             if dc_en:
                 xi[n] = _sat(a - ((d_i + 32768) >> 16), 2047)
                 xq[n] = _sat(b - ((d_q + 32768) >> 16), 2047)
-                if not (blank_en and post_e > 0):
+                if not (blank_en and (hit_last or post_e > 0)):
                     d_i += ((a << 16) - d_i) >> dc_shift
                     d_q += ((b << 16) - d_q) >> dc_shift
             else:
@@ -181,15 +198,21 @@ def _front(adc_i, adc_q, dc_en, dc_shift, blank_en, fixed, factor, fixed_thresho
             over_last = over_now
             clipped = clip_blank and clip[n]
             raw = over or clipped
-            if raw:
-                run_next = run + 1 if run + 1 < max_run else max_run
+            if raw or post_e > 0:
+                quiet = 0
+            elif quiet < am.EPISODE_QUIET:
+                quiet += 1
+            if (run == 0 and not raw) or quiet == am.EPISODE_QUIET:
+                run_next = np.int64(0)
+            elif run == max_run:
+                run_next = max_run
             else:
-                run_next = 0
+                run_next = min(run + 1, max_run if raw else max_run - 1)
             h = raw and run_next < max_run
-            reseed = raw and run == max_run - 1
+            trip = raw and run == max_run - 1
             frozen = h or post_e > 0
             post_e = post if h else (post_e - 1 if post_e > 0 else 0)
-            if reseed:
+            if trip:
                 floor = e << 8
                 reseeded[n] = True
             elif not fixed and not frozen:
@@ -201,13 +224,20 @@ def _front(adc_i, adc_q, dc_en, dc_shift, blank_en, fixed, factor, fixed_thresho
             elif holdoff:
                 holdoff -= 1
             run = run_next
+            hit_last = h
             hit[n] = h
-            ui = predi if h else x3i
-            uq = predq if h else x3q
             ri = (pi + 128) >> 8
             rq = (pq + 128) >> 8
-            pred_i = _sat(ri + (((ui << 8) - ri) >> m), 8388607)
-            pred_q = _sat(rq + (((uq << 8) - rq) >> m), 8388607)
+            if trip:
+                pred_i = _sat(x3i << 8, 8388607)
+                pred_q = _sat(x3q << 8, 8388607)
+            elif h:
+                scale = _unit_scale(ci, cq)
+                pred_i = _sat((ri * scale + 524288) >> 20, 8388607)
+                pred_q = _sat((rq * scale + 524288) >> 20, 8388607)
+            else:
+                pred_i = _sat(ri + (((x3i << 8) - ri) >> m), 8388607)
+                pred_q = _sat(rq + (((x3q << 8) - rq) >> m), 8388607)
         elif n < count:
             floors[n] = floor
 
@@ -270,8 +300,13 @@ def _notch(xi, xq, blank, prev_en, m, mu, pow_shift, engage_ratio, release_ratio
         vq = _sat(uq - predq, 32767)
         ri = (pi + 128) >> 8
         rq = (pq + 128) >> 8
-        next_i = _sat(ri + (((ui << 8) - ri) >> m), 8388607)
-        next_q = _sat(rq + (((uq << 8) - rq) >> m), 8388607)
+        if b:
+            scale = _unit_scale(ci, cq)
+            next_i = _sat((ri * scale + 524288) >> 20, 8388607)
+            next_q = _sat((rq * scale + 524288) >> 20, 8388607)
+        else:
+            next_i = _sat(ri + (((ui << 8) - ri) >> m), 8388607)
+            next_q = _sat(rq + (((uq << 8) - rq) >> m), 8388607)
         applied[n] = en
         if en:
             out_i[n] = vi
@@ -369,7 +404,7 @@ class BandRun:
     out_i, out_q: output of each frame's strobe. gain, engaged: after the frame. notch_i, notch_q and
     notch_blank: section 2 output and blank flag that the gain stage takes in the frame. blank: the
     decision stage's flag in the frame. hit, pulse and floor: the entry stage's hit, pulse start and
-    the floor it compared against in the frame. continuous: frames of a run that reached max_run.
+    the floor it compared against in the frame. continuous: frames of an episode's trip at max_run.
     events: (frame, section, engage, z_i, z_q). zeros: (frame, section, z_i, z_q) every zero_log frames.
     """
     out_i: np.ndarray

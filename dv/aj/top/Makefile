@@ -42,7 +42,7 @@ else
 TOPLEVEL_LANG = verilog
 SIM = verilator
 COCOTB_TOPLEVEL = tb_aj
-COCOTB_TEST_MODULES ?= test_aj_regs,test_aj_stream,test_aj_random,test_aj_reset
+COCOTB_TEST_MODULES ?= test_aj_regs,test_aj_stream,test_aj_random,test_aj_reset,test_aj_blank
 SIM_BUILD = $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/results.xml
 VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(abspath tb_aj.sv)

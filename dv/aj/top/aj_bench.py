@@ -18,10 +18,95 @@ LIVE_CYCLES = 36
 MASK32 = (1 << 32) - 1
 # cycles past the last planned strobe or access that the player and the sequencer may take
 FINISH_CYCLES = 10_000
-# well above the longest test, about 135,000 cycles
+# well above the longest run between resets, about 280,000 cycles
 WATCHDOG_CYCLES = 2_000_000
 
 REG = {name: reg[0] for name, reg in am.GLOBAL_REGS.items()}
+
+
+class WindowBoundError(Exception):
+    """The model blanked more than the blanker's window bound allows.
+
+    It is no AssertionError, so a test marked as a known failure still fails on it.
+    """
+
+
+class TracedBand(am.Band):
+    """A model band that keeps, frame by frame, its blank flag, its blanker configuration and state.
+
+    idle marks a frame after which nothing is left in the blanker (no episode, no post extension and
+    no hit in the look-ahead line), so all later blanking comes from episodes that start later.
+    """
+
+    def __init__(self, index):
+        super().__init__(index)
+        self.trace = {name: [] for name in ("blank", "setting", "idle", "hit", "quiet", "post", "zero")}
+
+    def stage_entry(self, samples, cfg, frame0, continuous):
+        # section 0 as the entry sees it, before this frame's notch stage
+        zero = complex(am.z18(self.sections[0].zi), am.z18(self.sections[0].zq)) / 2**16
+        before = self.post_entry
+        out = super().stage_entry(samples, cfg, frame0, continuous)
+        trace = self.trace
+        for _, _, hit in out:
+            trace["hit"].append(hit)
+            trace["quiet"].append(self.quiet)
+            trace["post"].append(before)
+            trace["zero"].append(zero)
+        return out
+
+    def stage_decision(self, line, count, cfg):
+        out = super().stage_decision(line, count, cfg)
+        setting = (cfg.blank_en, cfg.pre, cfg.post, cfg.max_run)
+        idle = (self.run == 0 and self.post_entry == 0 and self.post_decision == 0
+                and not any(hit for _, _, hit in self.line_decision))
+        for _, _, blank in out:
+            self.trace["blank"].append(blank)
+            self.trace["setting"].append(setting)
+            self.trace["idle"].append(idle)
+        return out
+
+
+def traced_block():
+    model = am.Block()
+    model.bands = [TracedBand(n) for n in range(am.NUM_BANDS)]
+    return model
+
+
+def window_bound(setting):
+    """(window, most blanked in it) of a blanker setting (blank_en, pre, post, max_run) as written."""
+    _, pre, post, max_run = setting
+    pre = am.clamp(pre, 0, am.MAX_PRE)
+    max_run = am.clamp(max_run, 2, 65535)
+    return max_run + post + 31, max_run - 1 + pre + post
+
+
+def window_excess(trace):
+    """The first window of frames that blanks more than the bound of its setting, or None.
+
+    Each stretch of one setting is checked from its first idle frame on, so that every episode
+    in the checked frames starts and ends under that setting.
+    """
+    blank = np.asarray(trace["blank"], dtype=np.int64)
+    settings = trace["setting"]
+    idle = trace["idle"]
+    start = 0
+    while start < len(settings):
+        setting = settings[start]
+        end = start
+        while end < len(settings) and settings[end] == setting:
+            end += 1
+        first = next((f + 1 for f in range(start, end) if idle[f]), end)
+        if setting[0] and end > first:
+            window, most = window_bound(setting)
+            span = min(window, end - first)
+            sums = np.cumsum(np.concatenate([[0], blank[first:end]]))
+            counts = sums[span:] - sums[:-span]
+            worst = int(np.argmax(counts))
+            if counts[worst] > most:
+                return first + worst, span, int(counts[worst]), most
+        start = end
+    return None
 
 
 def band_reg(band, name):
@@ -85,6 +170,8 @@ class Expected:
     continuous: list
     dropped: np.ndarray = None
     initial: dict = None
+    blank: np.ndarray = None
+    entry: dict = None
 
     def frames_before(self, cycle, margin=0):
         """Number of this run's frames whose accepted strobe is more than margin cycles before cycle."""
@@ -195,7 +282,7 @@ class Bench:
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
         build = os.environ.get("AJ_BUILD_DIR", ".")
         self.files = {name: os.path.join(build, f"{name}.hex") for name in ("adc", "cmd", "out", "log", "irq")}
-        self.model = am.Block()
+        self.model = traced_block()
         self.frame_cycles = []
         self.ready_cycle = 0
         self.last_accepted = None
@@ -259,7 +346,7 @@ class Bench:
         return rise
 
     def after_reset(self, rise):
-        self.model = am.Block()
+        self.model = traced_block()
         self.frame_cycles = []
         self.ready_cycle = rise + 2
         self.last_accepted = None
@@ -469,6 +556,12 @@ class Bench:
                 self.model.write(cmd.addr, cmd.data)
         frame_cycles = cycles[indices]
         self.frame_cycles += frame_cycles.tolist()
+        self.check_blank_windows()
+        frames = slice(first, first + len(indices))
+        traces = [band.trace for band in self.model.bands]
+        blank = np.stack([np.asarray(t["blank"][frames], dtype=np.uint8) for t in traces], axis=1)
+        entry = {name: np.stack([np.asarray(t[name][frames]) for t in traces], axis=1)
+                 for name in ("hit", "quiet", "post", "zero")}
         empty = np.zeros((0, am.NUM_BANDS), dtype=np.int64)
         out_i = np.concatenate([p.out_i for p in parts]) if parts else empty
         out_q = np.concatenate([p.out_q for p in parts]) if parts else empty
@@ -485,7 +578,18 @@ class Bench:
             continuous=[c for p in parts for c in p.continuous],
             dropped=dropped,
             initial=initial,
+            blank=blank,
+            entry=entry,
         )
+
+    def check_blank_windows(self):
+        """The window bound of the blanker on the model's blank flags of every frame so far."""
+        for n, band in enumerate(self.model.bands):
+            excess = window_excess(band.trace)
+            if excess is not None:
+                frame, span, count, most = excess
+                raise WindowBoundError(f"model band {n}: {count} samples blanked in the {span} frames from "
+                                       f"frame {frame}, at most {most} allowed")
 
     def preview(self, run):
         """Expected results of a prepared run with every access at its planned cycle, model untouched."""
