@@ -127,8 +127,8 @@ Each band keeps a 28-bit signed DC estimate ``D`` per component with 16 fraction
    D_next = D + (((x << 16) - D) >>> dc_shift)
 
 With DC removal off, ``xd = x`` and ``D`` is held at zero. ``dc_shift`` is used clamped to 8 to 24.
-With the blanker on, ``D`` also holds in every frame in which the blanker's post counter ``p_e``
-(below), as the previous frame left it, is above zero. The clipped body of a strong pulse carries a
+With the blanker on, ``D`` also holds in every frame that follows a blanker entry frame with a hit or
+with the post counter ``p_e`` (below) left above zero. The clipped body of a strong pulse carries a
 DC term of its own that would otherwise move ``D`` by several LSB.
 An input component is clipped when it equals -2048 or 2047. The input statistics count samples with
 either component clipped and sum ``xd_i^2 + xd_q^2``.
@@ -179,22 +179,25 @@ covered by ``pre``. In fixed mode ``over`` is the comparison of the sample alone
 The raw flag is ``raw = over | (clip_blank & clipped)``. Blanking comes in episodes, and each episode
 is bounded. An episode starts with a raw sample and ends only after 32 consecutive quiet samples,
 which have neither ``raw`` nor the post extension (``p_e`` > 0, as the previous sample left it). A
-run counter ``r`` (16-bit) counts every sample of the episode, raw or not, and a quiet counter ``k``
+run counter ``r`` (16-bit) counts every sample of the episode, raw or not, and a quiet counter ``nq``
 (6-bit) counts the quiet samples:
 
 .. code-block:: text
 
    quiet  = !raw & (p_e == 0)
-   k_next = quiet ? min(k + 1, 32) : 0
-   r_next = ((r == 0) & !raw) | (k_next == 32) ? 0 : min(r + 1, max_run)
-   hit    = raw & (r_next < max_run)
-   trip   = (r_next == max_run) & (r != max_run)
+   nq'    = quiet ? min(nq + 1, 32) : 0
+   r'     = ((r == 0) & !raw) | (nq' == 32) ? 0
+          : (r == max_run)                  ? max_run
+          : min(r + 1, raw ? max_run : max_run - 1)
+   hit    = raw & (r' < max_run)
+   trip   = raw & (r == max_run - 1)
 
 So the hits of an episode lie in its first ``max_run`` - 1 samples, however single clean samples
-interrupt them. In the trip sample the floor is re-seeded to ``F = e << 8``, the predictor ``q`` is
-re-seeded from the input and the sticky ``CONTINUOUS`` status bit is set. No sample of the episode
-after the trip is a hit, and the episode then ends 32 quiet samples after its last raw sample and post
-extension. For a steady interferer in adaptive mode the re-seeded floor and predictor end the raw
+interrupt them. ``r`` reaches ``max_run`` only on a raw sample, so an episode trips only when a raw
+sample is refused its hit, and a long quiet tail (a large ``post``) never trips it. In the trip sample
+the floor is re-seeded to ``F = e << 8``, the predictor ``q`` is re-seeded from the input and the
+sticky ``CONTINUOUS`` status bit is set. No sample of the episode after the trip is a hit, and the
+episode then ends 32 quiet samples after its last raw sample and post extension. For a steady interferer in adaptive mode the re-seeded floor and predictor end the raw
 samples. In fixed mode and for clipping the episode lasts as long as the condition does, with no hit
 after the trip. ``max_run`` is used clamped to 2 to 65535.
 
@@ -203,7 +206,13 @@ A hit at sample ``j`` blanks samples ``j - pre`` to ``j + post`` (below), so an 
 episodes are at least ``32 - pre`` unblanked samples apart. Blanking that a pulse starts therefore
 ends within ``max_run + pre + post`` samples of the pulse's first raw sample, whatever follows. In any
 window of ``max_run - 1 + pre + post`` + ``32 - pre`` samples a band blanks at most
-``max_run - 1 + pre + post`` samples.
+``max_run - 1 + pre + post`` samples. The bound holds between commits that change ``pre``, ``post`` or
+``max_run`` or turn the blanker on.
+
+Pulses whose quiet gaps, after the post extension, stay under 32 samples form one episode, so a train
+of them is blanked for ``max_run`` - 1 samples and then passes until 32 quiet samples come. This is
+the price of a bound that no pattern of hits can defeat. Firmware that expects such trains raises
+``max_run``.
 
 The floor follows the envelope on samples that are neither hits nor inside the post extension of a
 hit. An entry-side counter ``p_e`` (8-bit) gives the extension:
@@ -242,7 +251,7 @@ So a hit at ``j`` blanks samples ``j - pre`` to ``j + post``. ``pre`` is used cl
 ``post`` is 0 to 255. The decision stage counts blanked samples. The sample value passes unchanged
 and the blank flag travels with it. The block output of a blanked sample is zero.
 
-With the blanker off, ``hit`` and ``trip`` are 0 and ``F``, ``r``, ``k``, ``p_e``, ``h``, ``q`` and the
+With the blanker off, ``hit`` and ``trip`` are 0 and ``F``, ``r``, ``nq``, ``p_e``, ``h``, ``q`` and the
 over-threshold flag hold their values. Hits already in the look-ahead line and the post counter still drain through the
 decision stage.
 
@@ -320,20 +329,26 @@ section its own prediction ``z0 t[n-1]``, which is ``z0 x[n-1]`` for a steady in
 recursion stays in phase with it and the block output is zero.
 
 On a blanked sample the predictor advances by ``z0`` scaled to unit magnitude, so it keeps the
-interferer's amplitude through a blank of any length. The scale ``g`` is the second-order expansion
-of ``1 / |z0|`` about 1, with the deviation clamped to 1/16:
+interferer's amplitude through a blank of any length. The scale ``gu`` is the third-order expansion
+of ``1 / |z0|`` about 1, with the deviation clamped to 1/8:
 
 .. code-block:: text
 
-   a         = z18r^2 + z18i^2                             (32 fractional bits)
-   eps       = min(max(2^32 - a, -2^28), 2^28)             (signed, 32 fractional bits)
+   az        = z18r^2 + z18i^2                             (32 fractional bits)
+   eps       = min(max(2^32 - az, -2^29), 2^29)            (signed, 32 fractional bits)
    e20       = eps >>> 12                                  (signed, 20 fractional bits)
-   g         = 2^20 + (eps >>> 13) + ((3 * e20 * e20) >>> 23)        (unsigned, 20 fractional bits)
-   hold(p, z18) = sat(rnd(rnd(p, 8) * g, 20), 24)          (each component)
+   e2        = (e20 * e20) >>> 20                          (unsigned, 20 fractional bits)
+   e3        = (e2 * e20) >>> 20                           (signed, 20 fractional bits)
+   gu        = 2^20 + (eps >>> 13) + ((3 * e2) >>> 3) + ((5 * e3) >>> 4)   (unsigned, 20 fractional bits)
+   hold(p, z18) = sat(rnd(rnd(p, 8) * gu, 20), 24)         (each component)
 
-For ``|z0|`` above 0.99, ``g |z0|`` is within 4e-6 of 1, so over 2,000 blanked samples the
-prediction keeps its amplitude within 1%. Fed with ``u = pred`` alone, it would decay by ``|z0|``
-per sample (to 2% of the interferer after 1,000 samples at ``|z0|`` = 0.996), and the section would
+Every term left out of the expansion is positive and the shifts round down, so ``gu |z0|`` stays
+below 1 + 1e-8 for every zero up to its bound at ``m`` = 1, and a blank never makes the predictor grow. For ``|z0|`` from
+0.99 to 1.02, ``gu |z0|`` is within 4e-6 of 1 (at ``m`` = 1 and 2 the zero's bound allows up to 1.061
+and 1.031, where it falls at most 1e-4 and 1e-5 short), so over 2,000 blanked samples the product keeps its amplitude
+within 1%, apart from the rounding of ``t16``, which can move the prediction of a weak interferer by a
+few percent over that time. Fed with ``u = pred`` alone, the predictor would decay by ``|z0|`` per
+sample (to 2% of the interferer after 1,000 samples at ``|z0|`` = 0.996), and the section would
 release the interferer after the blank.
 
 Unless ``b`` is set, the zero adapts with the gradient of the previous sample (delayed normalized
@@ -472,7 +487,10 @@ A commit keeps all state, with these exceptions, each applied before the frame p
    * - DC removal turned on or off
      - ``D`` cleared
    * - blanker turned on
-     - ``F`` set to full scale, ``r``, ``k``, ``p_e``, ``h``, ``q`` and the over-threshold flag cleared
+     - ``F`` set to full scale, ``r``, ``nq``, ``p_e``, ``h``, ``q`` and the over-threshold flag cleared
+   * - ``pre``, ``post`` or ``max_run`` written with another value while the blanker stays on
+     - ``r`` and ``nq`` cleared, which ends an open episode (the written fields are compared, not
+       the clamped values)
    * - a notch section enable changed
      - that section's state cleared (``z0`` = 0, disengaged, ``dwell`` = 0)
    * - gain loop turned on
@@ -714,7 +732,7 @@ frame. The notch output is the exception: section 2 writes back as late as ``a +
 ``cph_aj_notch`` presents the section 2 output that the gain stage needs in frame ``f`` (sample
 ``f - 15``, processed in frame ``f - 2``) stable from ``a + 2``. The blanker entry of frame ``f``
 reads ``z18`` and ``en`` of section 0 of its band as written back in frame ``f - 1``, and
-``cph_aj_in`` reads whether ``p_e`` is above zero as the entry left it in frame ``f - 1``. Each unit's
+``cph_aj_in`` reads whether the entry of frame ``f - 1`` had a hit or left ``p_e`` above zero. Each unit's
 window statistics change only while it processes a window's last frame, and settle before cycle
 ``a + 24``, where the register block latches them.
 

@@ -196,7 +196,8 @@ Anti-jam front end
 
 The plan of the anti-jam front end was reviewed in the same way before its design work, working
 ordinary operation, limits, errors, mode changes and the budgets. AJ6 and AJ7 came later, from the
-target runs of the model against the first design. Test names follow the folders of
+target runs of the model against the first design. AJ8 came from a model run after that, and AJ9 to
+AJ13 from the review of its fix (bounded episodes and the unit-gain hold). Test names follow the folders of
 ``dv/aj``: ``aj-model`` (``dv/aj/model``), ``aj-top`` (``dv/aj/top``), ``aj-targets``
 (``dv/aj/targets``) and ``aj-system`` (``dv/aj/system``).
 
@@ -244,3 +245,33 @@ target runs of the model against the first design. Test names follow the folders
      - medium
      - An adaptive hit needs two samples in a row over the threshold, pulses are counted on twice the threshold, the DC estimate holds while the post counter runs, and the reset values are ``factor`` 0x38, ``pre`` 8 and ``post`` 40.
      - ``aj-targets::test_pulse_pairs``, ``aj-targets::test_no_interference``, ``aj-model::test_adaptive_hit_needs_two_samples_over``, ``aj-model::test_pulse_counted_over_twice_the_threshold``, ``aj-model::test_dc_holds_while_the_post_counter_runs``
+   * - AJ8
+     - A CW at J/N 25 dB at 2 MHz on L1 with section 0 engaged, 30 dB pulses, ``pow_shift`` 6 and ``min_dwell`` 256. On a hit the blanker's predictor was fed its own prediction, which shrank by ``|z0|`` (about 0.994) every sample, so after a long pulse the prediction fell short of the CW and every later sample was a hit. One sample under the threshold restarted the run count, so ``max_run`` never ended it, and L1 blanked 1,024 of 1,024 samples in every window.
+     - high
+     - Blanking comes in episodes that end only after 32 quiet samples, the run count covers every sample of an episode, and a trip re-seeds the floor and the predictor from the input. On a hit the predictor, and on a blanked sample every section, advance by the zero scaled to unit magnitude (``hold``), so they keep the interferer's amplitude. An assertion in ``cph_aj_blank`` checks the window bound.
+     - ``aj-top::test_blank_ends_after_pulse_on_cw``, ``aj-top::test_long_pulses_engaged_zero`` (expected failure, see the README's known issues), ``aj-model::test_single_clean_samples_do_not_restart_the_run``, ``aj-model::test_blanked_window_bound``, ``aj-model::test_long_blank_keeps_the_prediction``, ``aj-model::test_trip_ends_a_cw_phase_jump_on_an_engaged_zero``
+   * - AJ9
+     - A train of 8-sample pulses every 32 samples at J/N 40 dB (``pre`` 1, ``post`` 0). Its quiet gaps of 25 samples never end the episode, so it trips after 1,023 samples and 43% of the pulse samples then reach the output, where the old rule blanked them all.
+     - high
+     - None. A bound that no pattern of hits can defeat must stop blanking a train whose gaps stay under the quiet count, and the old rule that blanked it for ever is the fault of AJ8. The specification states the limit, and firmware that expects such trains raises ``max_run``. DME pairs at the reset values never merge into one episode.
+     - ``aj-targets::test_pulse_pairs`` (each pair its own episode, no trip), ``aj-model::test_32_quiet_samples_end_an_episode``
+   * - AJ10
+     - DME pairs at 60 dB with ``post`` 255. The run count also counted the quiet tail, so every pair tripped on a sample that was not raw, set ``CONTINUOUS`` 7,200 times a second and re-seeded the floor from a noise sample, which then let the next pulse through.
+     - medium
+     - The run count reaches ``max_run`` only on a raw sample, so an episode trips only when a raw sample is refused its hit.
+     - ``aj-model::test_post_extension_keeps_an_episode_alive``, ``aj-model::test_no_hit_after_a_trip``, the ``TripNeverHit`` assertion of ``cph_aj_blank``
+   * - AJ11
+     - A commit of ``post``, ``pre`` or ``max_run`` inside an episode. The entry and the decision stage then used different extensions, so one band blanked 2,341 samples in a row against a stated bound of 1,286, and ``max_run`` set to the open run count stopped the hits with no trip.
+     - medium
+     - A commit that writes another ``pre``, ``post`` or ``max_run`` while the blanker stays on ends the open episode, and the bound is stated between such commits. The window assertion restarts at them.
+     - ``aj-model::test_commit_of_an_extension_ends_the_episode``, ``aj-top::test_random_*`` (commits in mid-stream with the window assertion on)
+   * - AJ12
+     - A blanked sample on a section at ``m`` = 1 with the zero at its bound, ``|z0|^2`` = 1.125. A second-order unit scale with the deviation clamped to 1/16 grew the predictor by 2.9% per sample, four times over a 49-sample blank.
+     - low
+     - The scale is third order with the deviation clamped to 1/8, so every left-out term is positive and the scale never grows the predictor.
+     - ``aj-model::test_unit_scale_never_grows_the_prediction``, ``aj-model::test_unit_scale_against_inverse_magnitude``
+   * - AJ13
+     - A 400-sample pulse clipped at +2047 with ``post`` 0. The DC estimate held only while the post counter ran, which it never does at ``post`` 0, so ``D`` moved by 12.5 LSB.
+     - low
+     - ``D`` also holds in the frame after a blanker hit.
+     - ``aj-model::test_dc_holds_after_a_hit_without_post``
