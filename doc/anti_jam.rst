@@ -432,6 +432,20 @@ The code-phase shift ``tau0`` (chips, positive for a delay) is the root nearest 
 corrects its time solution with it at each engage, release and sweep, using the event registers and
 the statistics sets.
 
+This prediction holds exactly for a zero that does not move. An engaged zero keeps adapting, and about
+its steady state on the interferer the adaptation is a loop with the gain ``kappa = |t2|^2 / 2^s`` per
+sample (``s`` of the adaptation step). It widens the notch at the zero, and the response of each
+engaged section becomes
+
+.. code-block:: text
+
+   H(f) = (1 - w)^2 / ((1 - w)(1 - r w) + kappa w^2),     w = z0 e^(-j 2 pi f / fs)
+
+which is the response above times a first-order notch of half-width ``kappa 2^m fs / (2 pi)`` (48 kHz
+for a CW at J/N 30 dB with ``m`` = 6 and ``mu_shift`` = 14). ``kappa`` depends on the interferer's
+power at the section, which the block does not report, so near the C/A spectrum peak the shift of an
+adapting zero is larger than the prediction from the event registers alone.
+
 Gain and requantization
 -----------------------
 
