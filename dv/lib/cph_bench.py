@@ -5,7 +5,7 @@ from collections import defaultdict
 import numpy as np
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiWriteBus
 from cocotbext.axi.axi_ram import AxiRamWrite
@@ -284,3 +284,12 @@ def check(problems, log=None, shown=None):
         for p in problems[:shown]:
             log.error(p)
     assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+
+
+async def within(awaitable, cycles, what, period_ns=PERIOD_NS):
+    """Await a trigger, coroutine or task, and fail the test naming what it waited for if that takes
+    more than the given clock cycles. A coroutine still running at the limit is ended, a task keeps running."""
+    try:
+        return await with_timeout(awaitable, cycles * period_ns, "ns")
+    except SimTimeoutError:
+        raise AssertionError(f"no {what} within {cycles} cycles") from None

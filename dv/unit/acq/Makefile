@@ -38,7 +38,7 @@ BUILD_ARGS += OPT_FAST=-O2
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+11 +samples=$(BUILD_DIR)/samples.hex
 
 export ACQ_BUILD_DIR := $(BUILD_DIR)
-export PYTHONPATH := $(CURDIR):$(abspath $(CURDIR)/../../model):$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR):$(abspath $(CURDIR)/../../lib):$(abspath $(CURDIR)/../../model):$(PYTHONPATH)
 export TMPDIR ?= /tmp
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -4,16 +4,23 @@ import time
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer, with_timeout
+from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer
 
 import acq_model as model
 import cph_acq
+from cph_bench import within
 
 BUILD_DIR = os.environ.get("ACQ_BUILD_DIR", ".")
 SAMPLE_FILE = os.path.join(BUILD_DIR, "samples.hex")
 DEPTH = 262144
 PERIOD_NS = 10
 SEARCH_LIMIT = 5_500_000
+# limits in clock cycles: a capture with its start-up, the search of one Doppler bin, the done
+# pulse after the last record and the tracker's result after its last cell
+CAPTURE_CYCLES = 2_000_000
+BIN_CYCLES = 16 * 16_400
+DONE_CYCLES = 100
+RESULT_CYCLES = 200
 RAW_NEEDED = model.SNAP_SAMPLES * model.DECIMATION
 MASK32 = 0xFFFFFFFF
 
@@ -127,9 +134,9 @@ async def collect(dut, rng=None, max_wait=8, stop_after=None, hold=None):
             return records
 
 
-async def wait_done(dut, cycles=100):
+async def wait_done(dut):
     if not dut.done_o.value:
-        await with_timeout(RisingEdge(dut.done_o), cycles * PERIOD_NS, "ns")
+        await within(RisingEdge(dut.done_o), DONE_CYCLES, "done pulse", PERIOD_NS)
 
 
 def expected_records(raw_i, raw_q, capture_start, g2_init, dopp_start, dopp_step, dopp_count, coh,
@@ -158,8 +165,9 @@ async def search(dut, raw_i, raw_q, rng=None, hold=None, started=False, snap_shi
     """
     if not started:
         await pulse(dut, "start_i", pack_cfg(**cfg))
-    timeout = 2_000_000 + 16 * 16_400 * max(cfg["dopp_count"], 1) + sum(hold or [])
-    records = await with_timeout(collect(dut, rng, hold=hold), timeout * PERIOD_NS, "ns")
+    bins = max(cfg["dopp_count"], 1)
+    limit = CAPTURE_CYCLES + BIN_CYCLES * bins + sum(hold or [])
+    records = await within(collect(dut, rng, hold=hold), limit, f"last record of {bins} Doppler bins", PERIOD_NS)
     await wait_done(dut)
     status = unpack_status(dut.status_o.value)
     start = status["capture_start"]
@@ -191,7 +199,7 @@ async def feed_tracker(dut, cells):
         dut.trk_valid_i.value = 0
         dut.trk_start_i.value = 0
         dut.trk_final_i.value = 0
-    await with_timeout(RisingEdge(dut.trk_result_o), 200 * PERIOD_NS, "ns")
+    await within(RisingEdge(dut.trk_result_o), RESULT_CYCLES, "tracker result", PERIOD_NS)
     await ReadOnly()
     return {
         "peak_bin": int(dut.trk_peak_bin_o.value),
@@ -330,7 +338,7 @@ async def test_abort_and_reset(dut):
     cfg = search_cfg(capture=0, dopp_count=4, dopp_start=model.fcw_of(-1000),
                      dopp_step=model.fcw_of(500))
     await pulse(dut, "start_i", pack_cfg(**cfg))
-    records = await collect(dut, stop_after=1)
+    records = await within(collect(dut, stop_after=1), CAPTURE_CYCLES + BIN_CYCLES, "first record", PERIOD_NS)
     await ClockCycles(dut.clk_i, 30_000)
     await pulse(dut, "abort_i")
     await wait_done(dut)

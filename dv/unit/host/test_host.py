@@ -8,6 +8,11 @@ from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiWriteBus, AxiRamWrite
 
+PERIOD_NS = 2
+# limits in clock cycles, far above the slowest passing case
+PREADY_CYCLES = 100
+EVENT_CYCLES = 2000
+
 # register map
 ID = 0x000
 CTRL = 0x004
@@ -259,14 +264,14 @@ class Env:
 
     async def start(self, faulty=False):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
         for name in ("s_apb_psel", "s_apb_penable", "s_apb_pwrite", "s_apb_paddr", "s_apb_pwdata",
                      "s_apb_pstrb", "s_apb_pprot", "dump_valid", "dump_chan", "dump_entry", "dump_lost",
                      "tic_event", "tic_skip", "mark_event", "acq_done", "agc_ready", "overrun", "tic_count",
                      "tic_skipped", "mark_count", "mark_lost", "agc_windows", "acq_status", "rx_time"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
-        self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk)
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk, timeout_max=PREADY_CYCLES)
         self.apb.return_int = True
         self.apb.log.setLevel("WARNING")
         ram_class = FaultyRam if faulty else AxiRamWrite
@@ -328,10 +333,12 @@ class Env:
             dut.s_apb_pwdata.value = data & 0xFFFFFFFF
             await RisingEdge(self.clk)
             dut.s_apb_penable.value = 1
-            while True:
+            for _ in range(PREADY_CYCLES):
                 await FallingEdge(self.clk)
                 if int(dut.s_apb_pready.value):
                     break
+            else:
+                raise AssertionError(f"no pready for 0x{address:03x} within {PREADY_CYCLES} cycles")
             results.append((self.cycle, int(dut.s_apb_prdata.value), int(dut.s_apb_pslverr.value)))
             await RisingEdge(self.clk)
         dut.s_apb_psel.value = 0
@@ -385,7 +392,17 @@ class Env:
                     and int(self.dut.rec_pending.value) == 0 and not int(self.dut.m_axi_awvalid.value)
                     and not int(self.dut.m_axi_wvalid.value)):
                 break
+        else:
+            raise AssertionError(f"no idle record path within {cycles} cycles")
         await ClockCycles(self.clk, 40)
+
+    async def response(self):
+        """Cycle of the next write response."""
+        for _ in range(EVENT_CYCLES):
+            if int(self.dut.m_axi_bvalid.value):
+                return self.cycle
+            await RisingEdge(self.clk)
+        raise AssertionError(f"no write response within {EVENT_CYCLES} cycles")
 
     async def irq(self):
         await FallingEdge(self.clk)
@@ -394,7 +411,7 @@ class Env:
     async def wait_irq(self, limit=5000):
         start = self.cycle
         while not await self.irq():
-            check(self.cycle - start < limit, "interrupt never came")
+            check(self.cycle - start < limit, f"no interrupt within {limit} cycles")
         return self.cycle - start
 
     async def drops(self):
@@ -789,8 +806,12 @@ async def test_backpressure(dut):
             env.acq.send(single(beats))
         else:
             chan = rng.randrange(36)
-            while (int(dut.rec_pending.value) >> chan) & 1:
+            for _ in range(EVENT_CYCLES):
+                if not (int(dut.rec_pending.value) >> chan) & 1:
+                    break
                 await RisingEdge(dut.clk)
+            else:
+                raise AssertionError(f"no take of the dump of channel {chan} within {EVENT_CYCLES} cycles")
             await env.dump(chan, mbox_entry(chan, step))
             offered["dump"].append(dump_beats(chan, step))
         await ClockCycles(dut.clk, rng.randrange(1, 30))
@@ -1082,9 +1103,7 @@ async def test_coalescing(dut):
     await env.write(COAL_THRESHOLD, 0)
     await env.write(COAL_TIMEOUT, 200)
     env.acq.send(single(acq_record(3)))
-    while int(dut.m_axi_bvalid.value) == 0:
-        await RisingEdge(dut.clk)
-    landed = env.cycle
+    landed = await env.response()
     await env.wait_irq()
     waited = env.cycle - landed
     check(200 <= waited <= 210, f"timeout after {waited} cycles")
@@ -1103,8 +1122,12 @@ async def test_coalescing(dut):
     await env.write(RING_RD, 3)
     await env.write(STATUS, 1 << ST_RECORD)
     timer = dut.u_host.u_irq.timer_q
-    while int(timer.value) != 199:
+    for _ in range(EVENT_CYCLES):
+        if int(timer.value) == 199:
+            break
         await FallingEdge(dut.clk)
+    else:
+        raise AssertionError(f"no coalescing timer at 199 within {EVENT_CYCLES} cycles")
     [(w_cycle, _, _)] = await env.pin_access([(True, RING_RD, 3)], align=False)
     check(int(timer.value) == 200, "RING_RD write lands in the expiry cycle")
     await ClockCycles(dut.clk, 3)
@@ -1128,9 +1151,7 @@ async def test_coalescing(dut):
 
     # both, timeout first
     env.acq.send(single(acq_record(20)))
-    while int(dut.m_axi_bvalid.value) == 0:
-        await RisingEdge(dut.clk)
-    landed = env.cycle
+    landed = await env.response()
     await env.wait_irq()
     check(1000 <= env.cycle - landed <= 1010, "timeout with one record below the threshold")
 
@@ -1209,8 +1230,12 @@ async def test_reset_mid_burst(dut):
     env.ram.w_channel.set_pause_generator(pauses())
     for k in range(6):
         env.acq.send(single(acq_record(k)))
-    while not (int(dut.m_axi_wvalid.value) and int(dut.u_host.u_ring.beat_q.value) == 3):
+    for _ in range(EVENT_CYCLES):
+        if int(dut.m_axi_wvalid.value) and int(dut.u_host.u_ring.beat_q.value) == 3:
+            break
         await FallingEdge(dut.clk)
+    else:
+        raise AssertionError(f"no fourth beat of a burst within {EVENT_CYCLES} cycles")
 
     # reset in the middle of a burst, with a setup phase in its last cycle
     await RisingEdge(dut.clk)
@@ -1288,8 +1313,12 @@ async def test_record_copied_at_take(dut):
     await RisingEdge(dut.clk)
     visible["entry"] = written
     dut.dump_valid.value = 0
-    while not takes:
+    for _ in range(EVENT_CYCLES):
+        if takes:
+            break
         await RisingEdge(dut.clk)
+    else:
+        raise AssertionError(f"no take of channel {chan} within {EVENT_CYCLES} cycles")
 
     # a new dump in every cycle after the take, so later takes also race a dump
     for epoch in range(2, 40):

@@ -41,7 +41,7 @@ COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+7 \
 	+noise_file=$(BUILD_DIR)/noise.mem +result_file=$(BUILD_DIR)/result.txt
 
 export LOOP_BUILD_DIR := $(BUILD_DIR)
-export PYTHONPATH := $(abspath ../../lib):$(CURDIR):$(PYTHONPATH)
+export PYTHONPATH := $(abspath ../../lib):$(abspath ../../model):$(CURDIR):$(PYTHONPATH)
 export TMPDIR ?= /tmp
 
 .DEFAULT_GOAL := check

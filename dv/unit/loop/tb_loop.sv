@@ -13,7 +13,6 @@ module tb_loop;
   localparam real Period = 1.0e-3;
   localparam real TwoPi = 6.283185307179586;
   localparam real Fcw = 4294967296.0;
-  localparam int IdleTimeout = 40000;
   localparam logic [SecPeriod-1:0] Nh20 = 20'h72B20;
   localparam logic [9:0] Nh10 = 10'h2B0;
   localparam logic [SecPeriod-1:0] NhData = {Nh10, Nh10};
@@ -55,6 +54,7 @@ module tb_loop;
   int data_seed;
   int stress_ch;
   int stress_period;
+  int idle_limit;
   logic py_cfg_valid;
   chan_t py_cfg_chan;
   loop_cfg_t py_cfg;
@@ -75,6 +75,7 @@ module tb_loop;
   int hook_seed_ok;
   int sec_aligned;
   int port_waits;
+  int stalled_epoch;
   int j_of[NumChannels];
   int t_of[NumChannels];
   coh_e coh_now[NumChannels];
@@ -478,7 +479,7 @@ module tb_loop;
 
   // the quiet time also lets the status sweep pass every channel after the last commit
   task automatic wait_idle();
-    @(posedge clk iff (quiet >= 4 + NumChannels || busy_cycles >= IdleTimeout));
+    @(posedge clk iff (quiet >= 4 + NumChannels || busy_cycles >= idle_limit));
   endtask
 
   task automatic run();
@@ -505,6 +506,7 @@ module tb_loop;
     hook_state_same = 0;
     hook_seed_ok = 0;
     port_waits = 0;
+    stalled_epoch = 0;
     dumped = '0;
     seeding = '0;
     rate_true = real'(dopp_rate_mhz) / 1000.0;
@@ -639,6 +641,12 @@ module tb_loop;
       end
       dump_valid = '0;
       wait_idle();
+
+      // a loop still busy at the limit ends the run, and the test fails on stalled_epoch
+      if (cycle - burst_start >= idle_limit) begin
+        stalled_epoch = k;
+        break;
+      end
       burst_last = last_post_cycle - burst_start;
       if (expected > 0 && burst_last > burst_max) burst_max = burst_last;
 

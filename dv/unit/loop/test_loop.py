@@ -8,8 +8,10 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import cph_loopcoef as lc
 import loop_model as lm
 import loop_records as rec
+from cph_bench import within
 
 NUM_CH = 36
+PERIOD_NS = 2
 BUILD = os.environ["LOOP_BUILD_DIR"]
 NOISE_FILE = os.path.join(BUILD, "noise.mem")
 RESULT_FILE = os.path.join(BUILD, "result.txt")
@@ -20,6 +22,10 @@ RESULT_FILE = os.path.join(BUILD, "result.txt")
 SIGMA = 900.0
 SETTLE = 500
 BURST_LIMIT = 20000
+# The testbench ends a run when the loop is not idle within IDLE_CYCLES of a burst of dumps. An epoch
+# adds its nine slot cycles and the quiet time to that.
+IDLE_CYCLES = 2 * BURST_LIMIT
+EPOCH_CYCLES = IDLE_CYCLES + 64
 JITTER_POINTS = (35, 38, 41, 44, 47, 50)
 PLL_BN = 15.0
 FLL_BN = 5.0
@@ -102,7 +108,8 @@ def settings(dut, data_seed, **kw):
                     dopp_rate_mhz=0, code_offset_milli=0, phase_offset_milli=0, data_on=0,
                     l5_data_on=0, nh_on=0, nh_base=0, bit_base=0, steer_on=0,
                     steer_carr_delta=0, steer_code_delta=0, hook_kind=0, hook_ch=0, hook_epoch=0,
-                    hook_delay=0, hook_steer_delta=0, record_on=0, stress_ch=-1, stress_period=1)
+                    hook_delay=0, hook_steer_delta=0, record_on=0, stress_ch=-1, stress_period=1,
+                    idle_limit=IDLE_CYCLES)
     defaults.update(kw)
     for name, value in defaults.items():
         getattr(dut, name).value = value
@@ -130,13 +137,16 @@ async def loops_on(dut, sig, channels=range(NUM_CH), pll_bn=PLL_BN, fll_bn=FLL_B
 
 
 async def run(dut):
+    epochs = int(dut.epochs.value)
     await FallingEdge(dut.clk)
     dut.start.value = 1
     await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.start.value = 0
-    await RisingEdge(dut.done)
+    await within(RisingEdge(dut.done), epochs * EPOCH_CYCLES, f"end of the run of {epochs} epochs", PERIOD_NS)
     await RisingEdge(dut.clk)
+    stalled = int(dut.stalled_epoch.value)
+    assert not stalled, f"no idle loop within {IDLE_CYCLES} cycles of the dumps of epoch {stalled}"
 
 
 def read_results(epochs):
