@@ -40,7 +40,7 @@ class TracedBand(am.Band):
 
     def __init__(self, index):
         super().__init__(index)
-        self.trace = {name: [] for name in ("blank", "setting", "idle", "hit", "quiet", "post", "zero")}
+        self.trace = {name: [] for name in ("blank", "setting", "idle", "hit", "quiet", "post", "zero", "run")}
 
     def stage_entry(self, samples, cfg, frame0, continuous):
         # section 0 as the entry sees it, before this frame's notch stage
@@ -53,6 +53,7 @@ class TracedBand(am.Band):
             trace["quiet"].append(self.quiet)
             trace["post"].append(before)
             trace["zero"].append(zero)
+            trace["run"].append(self.run)
         return out
 
     def stage_decision(self, line, count, cfg):
@@ -561,7 +562,7 @@ class Bench:
         traces = [band.trace for band in self.model.bands]
         blank = np.stack([np.asarray(t["blank"][frames], dtype=np.uint8) for t in traces], axis=1)
         entry = {name: np.stack([np.asarray(t[name][frames]) for t in traces], axis=1)
-                 for name in ("hit", "quiet", "post", "zero")}
+                 for name in ("hit", "quiet", "post", "zero", "run")}
         empty = np.zeros((0, am.NUM_BANDS), dtype=np.int64)
         out_i = np.concatenate([p.out_i for p in parts]) if parts else empty
         out_q = np.concatenate([p.out_q for p in parts]) if parts else empty
