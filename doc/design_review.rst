@@ -259,19 +259,19 @@ AJ13 from the review of its fix (bounded episodes and the unit-gain hold). Test 
      - DME pairs at 60 dB with ``post`` 255. The run count also counted the quiet tail, so every pair tripped on a sample that was not raw, set ``CONTINUOUS`` 7,200 times a second and re-seeded the floor from a noise sample, which then let the next pulse through.
      - medium
      - The run count reaches ``max_run`` only on a raw sample, so an episode trips only when a raw sample is refused its hit.
-     - ``aj-model::test_post_extension_keeps_an_episode_alive``, ``aj-model::test_no_hit_after_a_trip``, the ``TripNeverHit`` assertion of ``cph_aj_blank``
+     - ``aj-top::test_quiet_tail_never_trips``, ``aj-model::test_post_extension_keeps_an_episode_alive``, ``aj-model::test_no_hit_after_a_trip``, the ``TripNeverHit`` assertion of ``cph_aj_blank``
    * - AJ11
      - A commit of ``post``, ``pre`` or ``max_run`` inside an episode. The entry and the decision stage then used different extensions, so one band blanked 2,341 samples in a row against a stated bound of 1,286, and ``max_run`` set to the open run count stopped the hits with no trip.
      - medium
      - A commit that writes another ``pre``, ``post`` or ``max_run`` while the blanker stays on ends the open episode, and the bound is stated between such commits. The window assertion restarts at them.
-     - ``aj-model::test_commit_of_an_extension_ends_the_episode``, ``aj-top::test_random_*`` (commits in mid-stream with the window assertion on)
+     - ``aj-top::test_commit_inside_an_episode``, ``aj-model::test_commit_of_an_extension_ends_the_episode``
    * - AJ12
      - A blanked sample on a section at ``m`` = 1 with the zero at its bound, ``|z0|^2`` = 1.125. A second-order unit scale with the deviation clamped to 1/16 grew the predictor by 2.9% per sample, four times over a 49-sample blank.
      - low
      - The scale is third order with the deviation clamped to 1/8, so every left-out term is positive and the scale never grows the predictor.
-     - ``aj-model::test_unit_scale_never_grows_the_prediction``, ``aj-model::test_unit_scale_against_inverse_magnitude``
+     - ``aj-top::test_hold_far_from_the_unit_circle``, ``aj-model::test_unit_scale_never_grows_the_prediction``, ``aj-model::test_unit_scale_against_inverse_magnitude``
    * - AJ13
      - A 400-sample pulse clipped at +2047 with ``post`` 0. The DC estimate held only while the post counter ran, which it never does at ``post`` 0, so ``D`` moved by 12.5 LSB.
      - low
      - ``D`` also holds in the frame after a blanker hit.
-     - ``aj-model::test_dc_holds_after_a_hit_without_post``
+     - ``aj-top::test_dc_hold_after_a_hit_without_post``, ``aj-model::test_dc_holds_after_a_hit_without_post``
