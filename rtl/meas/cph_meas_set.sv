@@ -122,6 +122,30 @@ module cph_meas_set
   slot_t                  bank_slot;
   snap_t [NumEngines-1:0] bank_rdata;
 
+  // The bank write is registered because the macros' clock arrives late enough that hold cannot
+  // be met on a write straight from the port. The last write of a set is in the mark cycle, at
+  // least two cycles before the first bank read.
+  logic  [NumEngines-1:0] write_q;
+  slot_t [NumEngines-1:0] write_slot_q;
+  snap_t [NumEngines-1:0] write_snap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+    end else begin
+      write_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < NumEngines; e++) begin
+      if (take[e]) begin
+        write_slot_q[e] <= snap_i[e].slot;
+        write_snap_q[e] <= snap_i[e].snap;
+      end
+    end
+  end
+
   for (genvar e = 0; e < NumEngines; e++) begin : g_bank
     cph_ram_1r1w #(
         .Width($bits(snap_t)),
@@ -132,12 +156,13 @@ module cph_meas_set
         .re_i   (bank_read[e]),
         .raddr_i(SlotWidth'(bank_slot)),
         .rdata_o(bank_rdata[e]),
-        .we_i   (take[e]),
-        .waddr_i(SlotWidth'(snap_i[e].slot)),
-        .wdata_i(snap_i[e].snap)
+        .we_i   (write_q[e]),
+        .waddr_i(write_slot_q[e]),
+        .wdata_i(write_snap_q[e])
     );
 
     `CPH_ASSERT(SnapSlotRange, snap_i[e].valid |-> snap_i[e].slot < SlotWidth'(NumSlots))
+    `CPH_ASSERT(ReadApartFromWrite, bank_read[e] && write_q[e] |-> write_slot_q[e] != bank_slot)
   end
 
   // flat mask and record count
