@@ -102,11 +102,11 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 
 ## Release
 
-Release 1.0 is not claimed yet. The block has every feature of the specification, but a release
-also needs a layout of every unit (or its miss listed after two attempts) and a recorded pass of the
-gate-level C/A dump test. `cph_loop`, `cph_meas` and `cph_host` have no layout, the layout of
-`cph_corr` is still open, and the gate-level dump test failed on this revision's netlist (see known
-issues).
+Release 1.0 is not claimed yet. The block has every feature of the specification, and the
+gate-level C/A dump test has a recorded pass, but a release also needs a layout of every unit (or
+its miss listed after two attempts). `cph_code`, `cph_fe`, `cph_acq` and `cph_host` have passing
+layouts, `cph_meas` has a miss on its first attempt, and `cph_corr` and `cph_loop` have no finished
+layout (see known issues).
 
 ## Measured results
 
@@ -126,10 +126,12 @@ issues).
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,713 cells, 0 unrouted nets, 0 DRC violations, setup slack +842.0 ps (WC) and +1,435.1 ps (BC), hold slack +55.5 ps (WC) and +31.7 ps (BC), with the current config and its 30 ps hold margin | `make pnr` (`pnr-cph_code`) |
 | layout, `cph_fe` | same | 44,865 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,059.2 ps (WC) and +1,497.7 ps (BC), hold slack +50.3 ps (WC) and +16.1 ps (BC) | `make pnr` |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
-| gate-level netlist | one top-level test passes, control outputs known after reset from X | control outputs known on every cycle after reset from X with traffic (2,899 s in Icarus, reduced netlist of this revision's parent); the C/A dump test has no recorded full pass (see known issues), and its RTL form with unwritten words unknown passes (207 s) | `make gate`, `make gate-rtl` |
+| layout, `cph_meas` | same | first attempt: 19,350 cells, 0 unrouted nets, 0 DRC violations, setup slack +825.3 ps (WC) and +1,004.8 ps (BC), hold slack +57.9 ps (WC) and -72.4 ps (BC, missed) on the write data of the snapshot-bank macros, which came straight from the snapshot port; the banks are now written from registers inside the unit | `make pnr` (`pnr-cph_meas`) |
+| layout, `cph_host` | same | 13,871 cells, 0 unrouted nets, 0 DRC violations, setup slack +188.7 ps (WC) and +682.9 ps (BC), hold slack +58.6 ps (WC) and +26.0 ps (BC) | `make pnr` (`pnr-cph_host`) |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (5,495 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (994 s), on the reduced netlist (161,039 cells) of the revision before the snapshot-bank registers of `cph_meas`; its RTL form with unwritten words unknown passes (207 s, earlier revision) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.1% of lines and 98.2% of branches over the engine and the anti-jam block, 56 of 56 cover points, from the `make test` runs | `make coverage` |
-| planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent by eqy (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place | `make mutants` |
-| planted faults, anti-jam | 30, at most two waived | on the blanker of this revision, in one `.ci/run` with `aj` in `dv/mutants/units.txt`: 24 killed by tests or assertions, 3 proved equivalent by eqy (m38, m42, m55), 2 waived (m40, m57), and m56 not proved within the 900 s limit (see known issues); each row runs one named test of `dv/aj/top` | `dv/mutants/run.sh -a`, rows m31 to m60 |
+| planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
+| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 505 s at `-j 4` on a machine with a load average of 12 to 13 from a layout run | `make mutants` (`dv/mutants/run.sh -a`) |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
@@ -194,13 +196,14 @@ no-interference cases use the reset values.
 | one CW once engaged, J/N 20 to 50 dB, 0.5 to 18 MHz | at most 1.5 dB | 0.00 to 0.03 dB from 2 to 18 MHz, 0.87 to 1.11 dB at 0.5 MHz up to J/N 35 dB, 1.99 dB at 0.5 MHz and J/N 50 dB (missed) | model | `make test`, `dv/aj/targets` test_one_cw |
 | one CW, mitigation off | within 1 dB of the formula, at least 10 dB where it exceeds 11 dB | 14.0 to 32.9 dB at the four points above 11 dB; 6.26 dB against 4.85 dB at 2 MHz and 6.79 dB against 3.36 dB at 18 MHz, J/N 20 dB (missed) | model | `make test`, `dv/aj/targets` test_one_cw_mitigation_off |
 | three CW at J/N 40 dB (-2.5, 1 and 4 MHz) | at most 2.5 dB | 0.90 dB, all three sections engaged | model | `make test`, `dv/aj/targets` test_three_cw |
-| CW switched on at J/N 50 dB (2 MHz), blanker on | engaged, power before the gain within 1 dB within 10,000 samples | blanking ended after 1,023 samples, engaged 4,092 samples after switch-on, +0.15 dB (also at J/N 20 dB) | model | `make test`, `dv/aj/targets` test_cw_switch_on, test_long_run_bound |
+| CW switched on at J/N 50 dB (2 MHz), blanker on | engaged, power before the gain within 1 dB within 10,000 samples | engaged 4,127 samples after switch-on (4,835 at J/N 20 dB), +0.14 dB (+0.16 dB at J/N 20 dB), the blanking episode tripped at its bound | model | `make test`, `dv/aj/targets` test_cw_switch_on, test_long_run_bound |
 | CW swept from -5 to +5 MHz at 1 MHz per ms, J/N 40 dB | at most 3 dB | 3.25 dB (missed) | model | `make test`, `dv/aj/targets` test_swept_cw |
 | pulse pairs on L5, peak J/N 30 to 60 dB, reset values | at most 0.5 dB above 10 log10(1 / (1 - duty)) and 1.5 dB, blanked count within the envelope bound, every pulse counted once | 0.92, 0.95, 0.98 and 1.01 dB at 30, 40, 50 and 60 dB against allowances of 0.50, 0.60, 0.69 and 0.76 dB; blanked counts within their bounds; each of the 2,866 pulses counted once at every level | model | `make test`, `dv/aj/targets` test_pulse_pairs |
-| CW at J/N 40 dB and pulse pairs at 60 dB on L5 | at most 2.5 dB, notch engaged through every blank | 1.58 dB, section 0 engaged through every measured dump, no event after settling | model | `make test`, `dv/aj/targets` test_cw_and_pulses |
-| notch shift, 1-chip spacing | within 10% or 1 ns of the prediction | engine: 87.1 ns against 64.5 ns (C/A, 0.5 MHz) and -2.87 ns against 0.40 ns (C/A, 2 MHz) (missed); model: 91.0 ns against 64.5 ns (C/A, 0.5 MHz, missed), -0.52 ns against 0.40 ns (C/A, 2 MHz) and -2.76 ns against -2.20 ns (L5, 1 MHz) | RTL with the engine, model | `make test`, `dv/aj/system` test_notch_shift_500khz, test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model |
+| blanking ends, every pattern of hits | each episode blanks only samples `a - pre` to `a + max_run - 2 + post`, blanking back at its no-interference level within `max_run + pre + post` samples of a pulse's first raw sample, the window bound | pulse pairs on a CW at J/N 25 dB (32 a band): blanking ended at most 1,063 samples after a pulse's first raw sample against 1,072; single pulses of 300 to 2,000 samples on an engaged zero start a second episode (missed, see known issues); the window bound met on every model run of the top-level tests and, exactly, on random hit patterns at the limits of `pre`, `post` and `max_run` | RTL, model | `make test`, `dv/aj/top` test_blank_ends_after_pulse_on_cw, test_long_pulses_engaged_zero, `dv/aj/model` test_blanked_window_bound, the window assertion of `cph_aj_blank` |
+| CW at J/N 40 dB and pulse pairs at 60 dB on L5 | at most 2.5 dB, notch engaged through every blank | 1.63 dB, section 0 engaged through every measured dump, no event after settling | model | `make test`, `dv/aj/targets` test_cw_and_pulses |
+| notch shift, 1-chip spacing | within 10% or 1 ns of the prediction | engine: 88.5 ns against 64.5 ns (C/A, 0.5 MHz) and -2.22 ns against 0.40 ns (C/A, 2 MHz) (missed, cause in known issues); model: 91.0 ns against 64.5 ns (C/A, 0.5 MHz, missed), -0.52 ns against 0.40 ns (C/A, 2 MHz) and -2.76 ns against -2.20 ns (L5, 1 MHz) | RTL with the engine, model | `make test`, `dv/aj/system` test_notch_shift_500khz, test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model |
 | tracking through a CW at J/N 40 dB on L1 | lock held, reported C/N0 against the interference-free channel | lock held on every TIC outside the switch-on, 0.36 dB (0.5 MHz) and -0.13 dB (2 MHz) | RTL with the engine | `make test`, `dv/aj/system` test_track_through_cw |
-| synthesis of the anti-jam block | 360 MHz at the slow corner | 108,270 cells, 14,879 µm² (notch 49,166, blank 18,004, regs 15,517, quant 14,543, in 11,035), worst setup slack -160.4 ps at WC before `repair_design`, on the unbuffered fanout of `penable_i` into the read-data flops of `cph_aj_regs`, +910.4 ps at WC after `repair_design` and +1,490.5 ps at BC, before placement | RTL | `make synth-aj` |
+| synthesis of the anti-jam block | 360 MHz at the slow corner | 135,606 cells, 18,240 µm² (notch 61,146, blank 33,743, regs 15,293, quant 14,381, in 11,038), worst setup slack +368.5 ps at WC before `repair_design` and +885.3 ps after, +1,486.0 ps at BC, before placement; the unit-gain hold added about 27,000 cells to the blanker and the notch | RTL | `make synth-aj` |
 | RTL against the model | every output sample of every case | 32 cases of 20,000 samples, all bit-exact | RTL | `make test`, `dv/aj/targets` test_rtl_matches_model |
 
 The system test runs `cph_aj_top` into `cph_top` for 200,000 samples (about 200 s of simulation after a
@@ -215,23 +218,18 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_loop`, `cph_meas` and `cph_host` have not been laid out, nor the whole block | they are in `make pnr`, but the machine runs one layout at a time and this revision gave it to `cph_corr`; their single-unit synthesis figures are under the per-unit table |
-| `make gate`: the C/A dump test (`dv/gate` test_ca_dumps) has no recorded pass on the flow's netlist | on the reduced netlist of this revision's parent (165,154 cells) it failed at 19,796 ns with unknown bits in the first dump record: the slot's word in the accumulator register file had never been written, and the netlist clears it at OPEN through logic that reconverges on the old word, which Icarus keeps unknown though silicon masks it. The macro models now start from random words as the flops without reset do, and a run of the first 110 cycles after OPEN then gave known sums; the full run (about 72 minutes to the first dump on a loaded machine) was not repeated. `make gate-rtl` runs the same test on the RTL with unwritten words unknown and passes, and fails when the clear at OPEN is removed |
+| `cph_loop` has not been laid out, nor the whole block, and `cph_meas` has no passing layout | the machine runs one layout at a time; this revision gave it to `cph_meas` (twice) and `cph_host`. The first `cph_meas` run missed hold at BC by 72.4 ps on bank write data fed from the snapshot port, which the banks no longer take from the port. Single-unit synthesis of `cph_loop` is under the per-unit table |
 | `cph_code`, `cph_fe` and `cph_acq` were laid out with an earlier config | `cph_fe` before the 30 ps hold margin was added to `syn/config.mk`, and all three before the SDC counted the port delays from the clock at one of the unit's registers; each passed with the config of its run, and none was laid out again in this revision |
 | `cph_corr` at one engine has no finished layout | the first run (`make pnr-cph_corr`, 24,494 cells and 49 register-file macros) stopped at clock-tree synthesis: with the port delays counted from the ideal clock, every input-fed flop and macro pin missed hold by up to 379 ps against a clock insertion delay of about 390 ps, and hold repair reached its buffer limit after 6,676 buffers. The SDC now counts the port delays from the clock at one of the unit's registers; the second run (26,102 cells with the unit's register block) then passed clock-tree synthesis with 3,120 hold buffers and no setup violation, and was still in detailed routing (7,970 violations after the first pass) when this revision was made |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
 | The full-size synthesis figures come from the revision before the register bus and the loop's register files | `make synth` was run once in this revision, before those two changes were merged; the single-unit runs under the per-unit table measure them |
-| `cph_host` has 1,125 port bits against a target of a few hundred | the settings, commands and status now travel on one register bus and addressed reads, but four 64-bit record beat inputs (256 bits), the AXI master (about 150), the APB slave (about 90), four 36-bit flag vectors (144), the receiver time (64), four unit read words (128) and the AGC statistics (96) remain; an OR-ed read bus, the AGC and receiver time behind `cph_fe` registers and one shared record beat bus would remove about 420 |
-| The unit benches of `dv/unit` have no cycle watchdog of their own | with planted fault m19, `dv/unit/host` test_record_order fails and the next test, test_backpressure, then waits until the wall-clock limit of `dv/mutants/run.sh`; m19 now runs the test that catches it, and the benches of `dv/top`, `dv/track`, `dv/gate` and `dv/aj` end every wait on a cycle limit |
-| The anti-jam block's planted faults are not run by `make mutants` in CI | m56 moves a clamp bound onto the value the clamp returns in `cph_aj_blank` and is equivalent; eqy proved it in about three minutes before the blanker gained its prediction-error path, but on this revision one partition (the product of the floor and the threshold factor) was not proved within 900 s by the sat strategy, nor within several minutes by bitwuzla or abc pdr through sby, so `aj` was taken out of `dv/mutants/units.txt` to keep CI passing; the other 29 rows were run in CI form as listed above |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
-| Three planted faults are waived, one of the engine's 30 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which eqy cannot show because it cuts at the shift register whose range makes it so (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by eqy |
+| Three planted faults are waived, one of the engine's 30 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
 | Anti-jam: one CW at 0.5 MHz and J/N 50 dB leaves 1.99 dB of C/N0 loss on C/A against 1.5 dB | the zero, which keeps adapting, leaves a residual that lands on the C/A spectrum peak; the best firmware setting found (`mu_shift` 14) gives 1.99 dB, and about 2.5 dB at 13 (`dv/aj/targets` test_one_cw, expected failure) |
 | Anti-jam: with the mitigation off, a CW at J/N 20 dB costs 6.26 dB at 2 MHz and 6.79 dB at 18 MHz against 4.85 and 3.36 dB from the formula | the gain loop scales the CW into the 4-bit range and the noise falls to about 0.3 LSB, so the requantization adds 1.4 to 3.4 dB that the formula leaves out (test_one_cw_mitigation_off, expected failure) |
 | Anti-jam: a CW swept at 1 MHz per ms costs 3.25 dB against 3 dB | the zero lags the sweep; about 3.6 dB at `mu_shift` 13 (test_swept_cw, expected failure) |
-| Anti-jam: once section 0 is engaged, a pulse can leave the blanker hitting for good | while a sample is a hit, the blanker's copy of section 0 is fed its own prediction, which shrinks by the zero's magnitude on every sample, so after a long pulse on a strong zero (|z0| near 0.994) the prediction falls short of the CW and every following sample is a hit; the two-sample rule drops a sample now and then, which restarts the run count, so `max_run` never ends it. Shown on the model with a CW at J/N 25 dB at 2 MHz, 30 dB pulses, `pow_shift` 6 and `min_dwell` 256 (L1 blanked 1,024 of 1,024 samples in every window); not seen at the reset values or in the target cases, and no test covers it yet |
-| Anti-jam: the notch shift differs from the specification's prediction | the prediction uses the frozen response of the engaged zeros, but the zero keeps adapting to the signal and noise near the CW, which changes the response: 87.1 ns measured by the engine against 64.5 ns at 0.5 MHz (91.0 ns in the model on the full code; 78 ns at `mu_shift` 15 and 167 ns at 12), and -2.87 ns against 0.40 ns at 2 MHz on the 40-chip code of the system test (-0.52 ns in the model on the full code) (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) |
-| Anti-jam: the synthesis slack at WC is negative before `repair_design` | the path is `penable_i` into the enable of every read-data flop of `cph_aj_regs`, a net with no buffer tree before placement; after `repair_design` the worst path passes with +910.4 ps, and no layout of the block was run (`make synth-aj`) |
+| Anti-jam: a single pulse of 300 samples or more on an engaged zero can start a second blanking episode (`dv/aj/top` test_long_pulses_engaged_zero, expected failure) | during a blank the predictors keep the interferer's amplitude, but the zero's angle error builds up in their phase: on L5 a 300-sample pulse (555 blanked samples) with a zero 4.7e-4 rad off the CW leaves the prediction 0.26 rad out, the zero then steps 9.1e-3 rad off the CW, and a new episode starts 14 samples after the first ends and blanks up to its trip (598 samples beyond the bound of 1,279); on L1 a 1,000-sample pulse gives 969 beyond 1,032. Blanking still ends at the trip, which re-seeds the predictor. Pulses of the target cases (3.5 us) are not affected |
+| Anti-jam: the notch shift differs from the specification's prediction (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) | measured on the model, the cause is the zero's adaptation, a loop that widens the notch by a gain that depends on the interferer's power (specification, Notch shift). With the zero frozen at its settled value the model measures 63.9 to 65.9 ns against 64.5 ns predicted at 0.5 MHz; adapting it measures 91.0 ns, and the response with the loop gain predicts 90.2 ns. The same zero gives 104.6 ns at J/N 20 dB and 77.6 ns at 45 dB. Requantization (0.04 ns) and the sinc^2 envelope (0.66 ns rms over PRN 1 to 32) are small. The engine's figure adds the slow tail of its second-order DLL (about +7 ns against an open-loop correlation of the same output) and the lines of the 40-chip code (+4 ns). A fix that reports each section's loop gain in the statistics set, so that firmware can form this prediction, is planned and not built |
 | `.ci/run` takes longer than the half-hour aim | one run on this revision (with the anti-jam rows still in `make mutants` and m19 running its whole folder) took 62 minutes on eight cores shared with a layout run: 35 minutes for lint, elab, test, formal and coverage, which now run every test folder once with coverage on and the longest folders in shards, and 27 minutes for the planted faults; the record-path proof waits for the sharded builds and finished last among the proofs |
