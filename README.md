@@ -104,9 +104,8 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 
 Release 1.0 is not claimed yet. The block has every feature of the specification, and the
 gate-level C/A dump test has a recorded pass, but a release also needs a layout of every unit (or
-its miss listed after two attempts). `cph_code`, `cph_fe`, `cph_acq` and `cph_host` have passing
-layouts, `cph_meas` has a miss on its first attempt, and `cph_corr` and `cph_loop` have no finished
-layout (see known issues).
+its miss listed after two attempts). `cph_code`, `cph_fe`, `cph_acq`, `cph_meas` and `cph_host`
+have passing layouts, and `cph_corr` and `cph_loop` have no finished layout (see known issues).
 
 ## Measured results
 
@@ -126,7 +125,7 @@ layout (see known issues).
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,713 cells, 0 unrouted nets, 0 DRC violations, setup slack +842.0 ps (WC) and +1,435.1 ps (BC), hold slack +55.5 ps (WC) and +31.7 ps (BC), with the current config and its 30 ps hold margin | `make pnr` (`pnr-cph_code`) |
 | layout, `cph_fe` | same | 44,865 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,059.2 ps (WC) and +1,497.7 ps (BC), hold slack +50.3 ps (WC) and +16.1 ps (BC) | `make pnr` |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
-| layout, `cph_meas` | same | first attempt: 19,350 cells, 0 unrouted nets, 0 DRC violations, setup slack +825.3 ps (WC) and +1,004.8 ps (BC), hold slack +57.9 ps (WC) and -72.4 ps (BC, missed) on the write data of the snapshot-bank macros, which came straight from the snapshot port; the banks are now written from registers inside the unit | `make pnr` (`pnr-cph_meas`) |
+| layout, `cph_meas` | same | 20,820 cells, 0 unrouted nets, 0 DRC violations, setup slack +688.0 ps (WC) and +1,014.9 ps (BC), hold slack +56.4 ps (WC) and +22.7 ps (BC), on the second attempt; the first missed hold at BC by 72.4 ps on the write data of the snapshot-bank macros, which came straight from the snapshot port and now come from registers inside the unit | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` | same | 13,871 cells, 0 unrouted nets, 0 DRC violations, setup slack +188.7 ps (WC) and +682.9 ps (BC), hold slack +58.6 ps (WC) and +26.0 ps (BC) | `make pnr` (`pnr-cph_host`) |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (5,495 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (994 s), on the reduced netlist (161,039 cells) of the revision before the snapshot-bank registers of `cph_meas`; its RTL form with unwritten words unknown passes (207 s, earlier revision) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.1% of lines and 98.2% of branches over the engine and the anti-jam block, 56 of 56 cover points, from the `make test` runs | `make coverage` |
@@ -218,9 +217,9 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_loop` has not been laid out, nor the whole block, and `cph_meas` has no passing layout | the machine runs one layout at a time; this revision gave it to `cph_meas` (twice) and `cph_host`. The first `cph_meas` run missed hold at BC by 72.4 ps on bank write data fed from the snapshot port, which the banks no longer take from the port. Single-unit synthesis of `cph_loop` is under the per-unit table |
+| `cph_loop` has no layout, nor the whole block | the machine runs one layout at a time, and this revision gave it to `cph_meas` (twice) and `cph_host`. Single-unit synthesis of `cph_loop` is under the per-unit table |
 | `cph_code`, `cph_fe` and `cph_acq` were laid out with an earlier config | `cph_fe` before the 30 ps hold margin was added to `syn/config.mk`, and all three before the SDC counted the port delays from the clock at one of the unit's registers; each passed with the config of its run, and none was laid out again in this revision |
-| `cph_corr` at one engine has no finished layout | the first run (`make pnr-cph_corr`, 24,494 cells and 49 register-file macros) stopped at clock-tree synthesis: with the port delays counted from the ideal clock, every input-fed flop and macro pin missed hold by up to 379 ps against a clock insertion delay of about 390 ps, and hold repair reached its buffer limit after 6,676 buffers. The SDC now counts the port delays from the clock at one of the unit's registers; the second run (26,102 cells with the unit's register block) then passed clock-tree synthesis with 3,120 hold buffers and no setup violation, and was still in detailed routing (7,970 violations after the first pass) when this revision was made |
+| `cph_corr` at one engine has no finished layout | the first run (`make pnr-cph_corr`, 24,494 cells and 49 register-file macros) stopped at clock-tree synthesis: with the port delays counted from the ideal clock, every input-fed flop and macro pin missed hold by up to 379 ps against a clock insertion delay of about 390 ps, and hold repair reached its buffer limit after 6,676 buffers. The SDC now counts the port delays from the clock at one of the unit's registers; the second run (26,102 cells with the unit's register block) then passed clock-tree synthesis with 3,120 hold buffers and no setup violation, and was still in detailed routing (7,970 violations after the first pass) when the previous revision was made. A third run, on this revision, was stopped in floorplanning for lack of time |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
