@@ -268,7 +268,7 @@ if [[ ${#ids[@]} -eq 0 ]]; then
   exit 1
 fi
 skipped=$(($(rows | wc -l) - ${#ids[@]}))
-if [[ $skipped -gt 0 ]]; then
+if [[ $# -eq 0 && $skipped -gt 0 ]]; then
   echo "mutants: $skipped rows not run, their units are not in $(basename "$units_file")"
 fi
 

@@ -96,6 +96,16 @@ Makefile, and a last shard runs every test that no list names. A listed test tha
 fails its shard. `make run-test-loop` runs one folder with all its shards. A folder whose tests read
 the results of an earlier test cannot be sharded, which is why `dv/aj/system` runs whole.
 
+Each planted fault runs the one test that its row of `dv/mutants/mutants.tsv` names (or its whole
+folder where the row says `all`), and the rows share the compiled Verilator runtime. A survivor with
+a file in `dv/mutants/equiv` is proved equivalent by yosys-abc `dsec` on both sides of the unit from
+any common power-up state.
+
+One `.ci/run` of this revision from a fresh clone with an empty HOME took 29.5 minutes (1,772 s) on
+eight cores: 330 tests passed with 19 expected failures, every proof passed, and the 60 planted
+faults took 334 s. The machine was not idle. Other runs (a gate-level simulation, a planted-fault run
+and, for the first ten minutes, a layout) kept the load average between 9 and 17.
+
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
 the acquisition engine, the anti-jam front end and its test plan, the test plan and the design review.
@@ -128,7 +138,7 @@ have passing layouts, and `cph_corr` and `cph_loop` have no finished layout (see
 | layout, `cph_meas` | same | 20,820 cells, 0 unrouted nets, 0 DRC violations, setup slack +688.0 ps (WC) and +1,014.9 ps (BC), hold slack +56.4 ps (WC) and +22.7 ps (BC), on the second attempt; the first missed hold at BC by 72.4 ps on the write data of the snapshot-bank macros, which came straight from the snapshot port and now come from registers inside the unit | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` | same | 13,871 cells, 0 unrouted nets, 0 DRC violations, setup slack +188.7 ps (WC) and +682.9 ps (BC), hold slack +58.6 ps (WC) and +26.0 ps (BC) | `make pnr` (`pnr-cph_host`) |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (5,495 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (994 s), on the reduced netlist (161,039 cells) of the revision before the snapshot-bank registers of `cph_meas`; its RTL form with unwritten words unknown passes (207 s, earlier revision) | `make gate`, `make gate-rtl` |
-| coverage | 90% of lines and branches, every cover point of the test plans | 99.1% of lines and 98.2% of branches over the engine and the anti-jam block, 56 of 56 cover points, from the `make test` runs | `make coverage` |
+| coverage | 90% of lines and branches, every cover point of the test plans | 99.2% of lines and 98.2% of branches over the engine and the anti-jam block, 56 of 56 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 505 s at `-j 4` on a machine with a load average of 12 to 13 from a layout run | `make mutants` (`dv/mutants/run.sh -a`) |
 
@@ -231,4 +241,3 @@ RTL runs in parallel).
 | Anti-jam: a CW swept at 1 MHz per ms costs 3.25 dB against 3 dB | the zero lags the sweep; about 3.6 dB at `mu_shift` 13 (test_swept_cw, expected failure) |
 | Anti-jam: a single pulse of 300 samples or more on an engaged zero can start a second blanking episode (`dv/aj/top` test_long_pulses_engaged_zero, expected failure) | during a blank the predictors keep the interferer's amplitude, but the zero's angle error builds up in their phase: on L5 a 300-sample pulse (555 blanked samples) with a zero 4.7e-4 rad off the CW leaves the prediction 0.26 rad out, the zero then steps 9.1e-3 rad off the CW, and a new episode starts 14 samples after the first ends and blanks up to its trip (598 samples beyond the bound of 1,279); on L1 a 1,000-sample pulse gives 969 beyond 1,032. Blanking still ends at the trip, which re-seeds the predictor. Pulses of the target cases (3.5 us) are not affected |
 | Anti-jam: the notch shift differs from the specification's prediction (`dv/aj/system` test_notch_shift_500khz and test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model, expected failures) | measured on the model, the cause is the zero's adaptation, a loop that widens the notch by a gain that depends on the interferer's power (specification, Notch shift). With the zero frozen at its settled value the model measures 63.9 to 65.9 ns against 64.5 ns predicted at 0.5 MHz; adapting it measures 91.0 ns, and the response with the loop gain predicts 90.2 ns. The same zero gives 104.6 ns at J/N 20 dB and 77.6 ns at 45 dB. Requantization (0.04 ns) and the sinc^2 envelope (0.66 ns rms over PRN 1 to 32) are small. The engine's figure adds the slow tail of its second-order DLL (about +7 ns against an open-loop correlation of the same output) and the lines of the 40-chip code (+4 ns). A fix that reports each section's loop gain in the statistics set, so that firmware can form this prediction, is planned and not built |
-| `.ci/run` takes longer than the half-hour aim | one run on this revision (with the anti-jam rows still in `make mutants` and m19 running its whole folder) took 62 minutes on eight cores shared with a layout run: 35 minutes for lint, elab, test, formal and coverage, which now run every test folder once with coverage on and the longest folders in shards, and 27 minutes for the planted faults; the record-path proof waits for the sharded builds and finished last among the proofs |
