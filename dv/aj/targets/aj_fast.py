@@ -52,6 +52,11 @@ def _unit_scale(zr, zi):
 
 
 @njit(cache=True)
+def _hold(p8, scale):
+    return _sat((p8 * scale + 524288) >> 20, 8388607)
+
+
+@njit(cache=True)
 def _section_step(state, xi, xq, b, m, mu, pow_shift, engage_ratio, release_ratio, min_dwell, limit):
     zi, zq, ti, tq, t2i, t2q, v1i, v1q, ain, aout, en, dwell = state
     ci = _sat((zi + 128) >> 8, 131071)
@@ -74,8 +79,7 @@ def _section_step(state, xi, xq, b, m, mu, pow_shift, engage_ratio, release_rati
     rq = (pq + 128) >> 8
     if b:
         scale = _unit_scale(ci, cq)
-        next_i = _sat((ri * scale + 524288) >> 20, 8388607)
-        next_q = _sat((rq * scale + 524288) >> 20, 8388607)
+        next_i, next_q = _hold(ri, scale), _hold(rq, scale)
     else:
         next_i = _sat(ri + (((ui << 8) - ri) >> m), 8388607)
         next_q = _sat(rq + (((uq << 8) - rq) >> m), 8388607)
@@ -233,8 +237,7 @@ def _front(adc_i, adc_q, dc_en, dc_shift, blank_en, fixed, factor, fixed_thresho
                 pred_q = _sat(x3q << 8, 8388607)
             elif h:
                 scale = _unit_scale(ci, cq)
-                pred_i = _sat((ri * scale + 524288) >> 20, 8388607)
-                pred_q = _sat((rq * scale + 524288) >> 20, 8388607)
+                pred_i, pred_q = _hold(ri, scale), _hold(rq, scale)
             else:
                 pred_i = _sat(ri + (((x3i << 8) - ri) >> m), 8388607)
                 pred_q = _sat(rq + (((x3q << 8) - rq) >> m), 8388607)
@@ -302,8 +305,7 @@ def _notch(xi, xq, blank, prev_en, m, mu, pow_shift, engage_ratio, release_ratio
         rq = (pq + 128) >> 8
         if b:
             scale = _unit_scale(ci, cq)
-            next_i = _sat((ri * scale + 524288) >> 20, 8388607)
-            next_q = _sat((rq * scale + 524288) >> 20, 8388607)
+            next_i, next_q = _hold(ri, scale), _hold(rq, scale)
         else:
             next_i = _sat(ri + (((ui << 8) - ri) >> m), 8388607)
             next_q = _sat(rq + (((uq << 8) - rq) >> m), 8388607)
