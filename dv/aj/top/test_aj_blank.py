@@ -144,6 +144,14 @@ async def blank_run(bench, fields_by_band, signals, quiet_signals, pulses_by_ban
     planned = bench.preview(bench.prepare(adc_i, adc_q, gaps, start))
     run = bench.prepare(adc_i, adc_q, gaps, start,
                         place(stats_commands(latch_cycles(planned)), reads_after_events(planned)))
+    expected = await play_and_match(bench, run)
+    return recovery_problems(expected, fields_by_band, quiet_i, quiet_q, pulses_by_band, engaged_always,
+                             bench.log)
+
+
+async def play_and_match(bench, run, *checks):
+    """Play the run and match outputs, statistics, live reads, the given checks and the testbench
+    assertions with the model; returns the model's results."""
     await bench.arm(run)
     await bench.finish(run)
     expected = bench.expect(run)
@@ -153,14 +161,14 @@ async def blank_run(bench, fields_by_band, signals, quiet_signals, pulses_by_ban
     bench.check_outputs(run, expected, mismatches)
     check_stats(run, expected, mismatches)
     check_live_reads(run, expected, mismatches)
+    for check in checks:
+        check(run, expected, mismatches)
     bench.check_tb(mismatches)
-    problems = recovery_problems(expected, fields_by_band, quiet_i, quiet_q, pulses_by_band, engaged_always,
-                                 bench.log)
     for problem in mismatches[:20]:
         bench.log.error(problem)
     if mismatches:
         raise RtlMismatch(f"{len(mismatches)} problems, first: {mismatches[0]}")
-    return problems
+    return expected
 
 
 def recovery_problems(expected, fields_by_band, quiet_i, quiet_q, pulses_by_band, engaged_always, log):
@@ -287,21 +295,8 @@ async def checked_play(bench, adc_i, adc_q, gaps, start, fixed=(), status_every=
             at = int(planned.frame_cycles[frame])
             flexible += [Command(at, REG["STATUS"], write=False), Command(at, REG["STATUS"], STATUS_ALL)]
     run = bench.prepare(adc_i, adc_q, gaps, start, place(list(fixed), flexible))
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-
-    mismatches = []
-    bench.check_commands(run.commands, mismatches)
-    bench.check_outputs(run, expected, mismatches)
-    check_stats(run, expected, mismatches)
-    check_live_reads(run, expected, mismatches)
-    status_problems(run, expected, 1 << am.ST_CONTINUOUS, mismatches)
-    bench.check_tb(mismatches)
-    for problem in mismatches[:20]:
-        bench.log.error(problem)
-    if mismatches:
-        raise RtlMismatch(f"{len(mismatches)} problems, first: {mismatches[0]}")
+    expected = await play_and_match(
+        bench, run, lambda run, expected, problems: status_problems(run, expected, 1 << am.ST_CONTINUOUS, problems))
     return run, expected
 
 
