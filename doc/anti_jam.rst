@@ -140,7 +140,8 @@ The entry stage compares the envelope of ``xd``, or of its prediction error once
 is engaged. The prediction error removes the interferer that section 0 has taken, so a pulse on top
 of a strong CW is measured against the noise and not against the CW. A predictor ``q`` (2 x 24 signed,
 11 fractional bits, cleared by reset) runs the recursion of section 0 on the blanker's own input,
-with ``z18`` and ``m`` of section 0 as the previous frame left them:
+with ``z18`` of section 0 as the previous frame left it (zero in a frame whose configuration disables
+section 0) and the frame's own ``m``:
 
 .. code-block:: text
 
@@ -522,8 +523,9 @@ the output index of the frame in ``STATS_INDEX``, and ``STATS_SEQ`` increments a
 sets in the same cycle. The set holds until the next window's end, so firmware reads a consistent set
 by checking that ``STATS_SEQ`` did not change over its reads. A write to ``STATS_WINDOW`` restarts the
 window with the new ``w`` from the first frame whose accepted strobe comes after the cycle of the
-write's access phase. The interrupted window is never latched and its samples are dropped. The first
-window starts at frame 0.
+write's access phase. The interrupted window is never latched and its samples are dropped. A write
+after the accepted strobe of a window's last frame leaves that window whole, and it is latched. The
+first window starts at frame 0.
 
 Powers are reported as window means: input power ``(sum) >> w``, notch output power
 ``(sum) >> (w + 6)`` and output power ``(sum) >> (w - 8)`` (8 fractional bits), each saturated to 32
@@ -704,7 +706,9 @@ Section ``s = 3 n + k`` has its event registers at ``0x300 + 0x20 s``, all read-
      - high word
 
 An event record changes only at an event. Firmware reads ``EVENT`` before and after the other words
-and reads again if the count moved.
+and reads again if the count moved. This check holds only while ``min_dwell`` is at least 1 (with 0 a
+section can have an event on every sample, so the count never stands still over a read) and fewer
+than 256 events of the section come between two reads.
 
 Interrupt
 ---------

@@ -36,7 +36,8 @@ Ports
      - complex samples, I in bits 7:4 and Q in bits 3:0, each 4-bit two's complement
    * - ``time_mark_i``
      - in
-     - asynchronous time-mark input, rising edge active
+     - asynchronous time-mark input, rising edge active. Pulses and gaps shorter than two ``clk_i``
+       periods can be missed
    * - ``pps_o``
      - out
      - pulse-per-second output, placed on a core cycle
@@ -82,7 +83,8 @@ Build parameters
      - AXI address width
 
 A left-out feature is removed from the logic. Its registers read as zero, writes to them are ignored
-and a command that needs it is rejected. The ID register reports the build.
+and a command that needs it is rejected. The channel staging registers (``CH_CODE2`` and
+``CH_SHORT_LEN`` among them) are present in every build. The ID register reports the build.
 
 Clock and reset
 ---------------
@@ -219,7 +221,9 @@ composite chip from 0 to 1022.
 A code bit *b* gives the replica value +1 for *b* = 0 and -1 for *b* = 1. The secondary code is applied
 by XOR with bit *j* of ``NH_DATA`` or ``NH_PILOT``, where *j* (0 to 19) is the channel's secondary index.
 Firmware loads NH10 repeated twice into ``NH_DATA`` and NH20 into ``NH_PILOT`` for L5, and zero where a
-signal has no secondary code. Bit *j* is the *j*-th secondary chip in transmission order.
+signal has no secondary code. Bit *j* is the *j*-th secondary chip in transmission order. An early
+chip that falls in the next code period takes bit *j*\ +1, and a late chip in the previous period
+bit *j*\ -1, both modulo 20.
 
 Carrier and code NCOs
 ---------------------
@@ -384,7 +388,8 @@ LOOPS with the enable bit set hands the channel to the hardware loops with the c
 ``LOOP_*`` staging registers (formats in :doc:`loops`). The first dump after LOOPS seeds the loop
 filters from the FCWs that are in effect from that dump's epoch sample on, after any update applied
 there, so a steered Doppler is kept at handover. LOOPS with the enable bit clear takes the channel out
-of loop mode at once. STEER is rejected while the channel is in loop mode.
+of loop mode at once, and a loop post that is still pending is dropped. STEER is rejected while the
+channel is in loop mode.
 
 Measurements
 ------------
@@ -404,7 +409,8 @@ On a TIC sample every open channel captures, in its own visit of that sample, th
 fraction, the epoch count and Φ used for that sample, the FCWs in effect from that sample on (after an
 update applied there), its slew and loop-mode state.
 All values of one TIC therefore belong to one sample. A TIC on an epoch sample captures chip 0 and the
-incremented epoch count. A channel that is restarting on the TIC sample does not capture. The capture
+incremented epoch count. The start sample of an OPEN captures chip 0, fraction 0, epoch count 0 and
+Φ = 0. Only a visit that an OPEN or CLOSE discards does not capture. The capture
 mask records which channels captured, and the record set is built from the mask after the last slot
 has passed, so an OPEN or CLOSE during the set does not change it.
 
@@ -423,7 +429,9 @@ With the offset *o* = ``PPS_OFFSET`` + ``PPS_OFFSET_FRAC`` / 2\ :sup:`16` sample
 The residual *E* - round(*E*), in cycles as a signed number with 16 fractional bits, is reported in the
 time-mark record of that TIC, whose ``pps`` flag is set. The PPS and the TIC schedule never depend on
 the record path. A PPS period that begins while the previous edge is still pending restarts the
-countdown, so the offset must be shorter than the PPS period. The residual of a TIC that places no PPS
+countdown, so the offset must be shorter than the PPS period. An edge of the old period that would
+rise in cycle *T*\ +4 or later of the new period's TIC strobe *T* is dropped, and one that rises
+earlier is kept. The residual of a TIC that places no PPS
 edge is zero.
 
 Time marks
@@ -436,7 +444,9 @@ of cycles from *T* to the edge cycle (saturating at 255). An edge before the fir
 receiver time 0 and 255 cycles. Each edge gives one time-mark record. The mark index counts every edge
 since reset, so a lost mark leaves a gap. A mark that finds the mark queue (four entries) full is lost
 and counted in ``MARK_OVERRUN``. The ``TICs skipped`` and ``marks lost`` fields of a record hold the
-counts before that record's own event.
+counts before that record's own event. The first edge after reset has index 0. An input that is
+already high when reset ends gives no mark until it has been low. A missed short pulse changes
+neither ``MARK_COUNT`` nor ``MARK_OVERRUN``.
 
 Registers
 ---------
@@ -491,7 +501,7 @@ Global registers
      - ``RX_TIME_LO``
      - RO
      - 0
-     - receiver time of the current sample, low word. Reading it latches the high word
+     - receiver time of the last accepted sample, low word. Reading it latches the high word
    * - 0x01C
      - ``RX_TIME_HI``
      - RO
@@ -506,7 +516,7 @@ Global registers
      - ``RING_BASE_HI``
      - RW
      - 0
-     - ring base byte address, upper bits
+     - [31:0] ring base byte address, bits 63:32. The bits from ``AxiAddrWidth`` up are kept and not used
    * - 0x028
      - ``RING_SIZE``
      - RW
@@ -749,7 +759,8 @@ Acquisition registers
    * - 0x0D4
      - ``ACQ_STATUS``
      - RO
-     - [0] busy, [1] capturing, [2] snapshot valid
+     - [0] busy, [1] capturing, [2] snapshot valid. Busy reads as set from the second cycle after the
+       cycle in which the ACQ command completes
    * - 0x0D8, 0x0DC
      - ``ACQ_CAP_LO``, ``ACQ_CAP_HI``
      - RO
@@ -789,6 +800,8 @@ A histogram bin is the 4-bit sample value taken as unsigned, so -8 counts in bin
 window the counts are copied to the readout bank in one cycle, so a read always returns one whole
 window. Reading a bin in the cycle of the copy returns the old window. A new window length applies
 from the next window. Writing 0 abandons the current window and the readout keeps the last whole one.
+After a nonzero length is written while the histograms are stopped, the first window starts with the
+first sample whose strobe comes in the cycle in which the write completes or later.
 
 Channel status window
 ~~~~~~~~~~~~~~~~~~~~~
@@ -805,7 +818,7 @@ that the channel held in the cycle of the access's setup phase.
      - content
    * - 0x00
      - ``STATE``
-     - [0] open, [1] loop mode, [2] update pending, [3] slewing, [4] restart in progress, [15:8] generation
+     - [0] open, [1] loop mode, [2] update pending, [3] slewing, [4] restart in progress (an OPEN or CLOSE that no visit has seen yet), [15:8] generation
    * - 0x04
      - ``EPOCH``
      - epoch count of the last visit
@@ -814,7 +827,7 @@ that the channel held in the cycle of the access's setup phase.
      - epoch count at which the last update was applied
    * - 0x0C
      - ``REPLACED``
-     - [15:0] host posts replaced before they were applied
+     - [15:0] host posts replaced before they were applied, modulo 2\ :sup:`16`
    * - 0x10, 0x14
      - ``START_LO``, ``START_HI``
      - receiver time of the start sample
@@ -832,9 +845,11 @@ that the channel held in the cycle of the access's setup phase.
      - code FCW in effect
    * - 0x28
      - ``LOST``
-     - [15:0] dump records of this channel overwritten before they reached the ring
+     - [15:0] dump records of this channel overwritten before they reached the ring, modulo 2\ :sup:`16`
 
-Channels beyond the build's channel count read as zero.
+A read of a window beyond channel 35, or of offsets 0x2C to 0x3C of any window, completes with
+``pslverr_o`` set and reads as zero. In a build at reduced size (``NumEngines`` below 4) the windows
+of the channels that the build leaves out read as zero without an error.
 
 The engines and the loops answer a status read one cycle after the channel and word are selected
 (``ChanStatusLatency`` and ``LoopStatusLatency`` in ``cph_pkg``), so every word of the window
@@ -905,7 +920,7 @@ several rules, the lowest error code is reported.
      - ACQ while a search or capture runs
    * - 7
      - argument
-     - signal or band above 2, coherent length code above 5, secondary index above 19, half spacing outside 0x0CCCCCCD to 0x80000000, ACQ without a snapshot and without capture, ACQ with no Doppler bins or with a coherent and non-coherent length over 4 ms
+     - signal or band above 2, coherent length code above 5 or secondary index above 19 (each checked only when its valid bit is set), half spacing outside 0x0CCCCCCD to 0x80000000, ACQ without a snapshot and without capture, ACQ with no Doppler bins or with a coherent and non-coherent length over 4 ms
 
 Records
 -------
@@ -1037,6 +1052,8 @@ set's last record, so firmware sees a set whole or not at all. Firmware consumes
 
 Records are offered in this priority: the TIC set, then time-mark records, then acquisition records,
 then dump records, which are served round robin over the engines and lowest slot first within an engine.
+The writer keeps up to two records that it has taken (one being written and the next), and the priority
+orders the records still waiting.
 A record that finds the ring full, disabled or stopped is dropped and counted by type. A TIC set is
 checked for room at its first record and is dropped whole if it does not fit.
 
@@ -1061,6 +1078,11 @@ outstanding, and an error response in that time cancels it and leaves the ring s
 sets ``RING_WR``, ``RING_RD``, the unread count, the issue pointer and the sequence number to 0 and
 clears the drop counters. A ``RING_RD`` write between the ``CTRL`` write and the restart is
 overwritten. With no burst outstanding the restart follows the ``CTRL`` write by one cycle.
+
+Bursts issued before ``CTRL`` is cleared complete, and their OKAY responses advance ``RING_WR``. A TIC
+set cut by ``CTRL`` = 0 is never made visible. Its records taken before the disable are written and
+not counted, and the rest are dropped and counted as they are offered, which can be after the restart
+when ``CTRL`` = 1 follows at once.
 
 Requests that meet
 ------------------

@@ -128,7 +128,8 @@ smoothed amplitude, so their gain does not move with C/N0. The FLL error is the 
 of the cross and dot products of successive prompts, formed as the difference of the CORDIC angles
 of the two prompts. The DLL discriminator is early-minus-late power normalized by the noise-corrected
 prompt power. Its slope is 4(1 - d/2) per chip for an early-late spacing of d chips. The divider
-saturates every ratio to +/-32767.
+saturates every ratio to +/-32767. On a dump whose sums are all zero every discriminator error is zero,
+and C/N0 reads 0.
 
 C/A always uses the Costas forms. L2C uses the pure forms. An L5 channel with ``ctrl[4]`` set starts
 with the Costas forms, because the pilot prompt still flips with the unknown NH20 phase, and changes
@@ -421,8 +422,9 @@ The seed post repeats the ``*_next`` FCWs exactly and sets the coherent length t
 synchronization is pending. For an L5 channel with ``ctrl[4]`` set it also sets the secondary index
 to 0.
 
-LOOPS with ``ctrl[0]`` clear leaves loop mode in the same cycle and clears the status. A dump of that
-channel that is in process or queued is discarded, and so is a dump whose processing meets a new
+LOOPS with ``ctrl[0]`` clear leaves loop mode in the same cycle and clears the status. A loop post
+of that channel that is still pending in the engine is dropped. A dump of that channel that is in
+process or queued is discarded, and so is a dump whose processing meets a new
 LOOPS with the enable set. In that case the seed request stays set for the next dump.
 
 C/N0 and lock
@@ -430,7 +432,8 @@ C/N0 and lock
 
 C/N0 uses the moment (signal-to-noise variance) estimator over blocks of 2^n dumps: the signal power
 is the square of the mean of \|I\| and the noise power N is the mean of I^2 + Q^2 less the signal
-power. The status reports 10 log10(signal / (N T)) in dB-Hz with 8 fractional bits. The block sum of
+power. The status reports 10 log10(signal / (N T)) in dB-Hz with 8 fractional bits, where T is the
+dump's coherent length in epochs times 1 ms. The block sum of
 I^2 + Q^2 is kept exactly and its mean rounded. The mean of \|I\| keeps 8 fractional bits, and
 its square is formed as the integer part squared plus twice the cross term, through the shared
 multiplier. The logarithms are base 2 with 10 fractional bits and a 64-entry mantissa correction
