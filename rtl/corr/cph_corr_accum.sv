@@ -16,7 +16,6 @@ module cph_corr_accum
     input  chip_pair_t        early_i,
     input  chip_pair_t        prompt_i,
     input  chip_pair_t        late_i,
-    input  gen_t              gen_i,
     output sums_t             sums_o,
     output dump_hdr_t         hdr_o,
     output logic       [63:0] prior_phase_o,
@@ -127,7 +126,7 @@ module cph_corr_accum
     hdr_o.code_fcw_used = prior.code_fcw;
     hdr_o.carr_fcw_next = visit_i.carr_fcw_next;
     hdr_o.code_fcw_next = visit_i.code_fcw_next;
-    hdr_o.gen           = gen_i;
+    hdr_o.gen           = visit_i.gen;
     hdr_o.flags.applied = visit_i.apply;
     hdr_o.flags.loop    = visit_i.apply && visit_i.from_loop;
     hdr_o.flags.slew    = prior.slew_seen;

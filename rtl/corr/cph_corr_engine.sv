@@ -171,6 +171,8 @@ module cph_corr_engine
       s0_visit.apply = s0_apply;
       s0_visit.tic = bus_i.tic;
       s0_visit.rec_en = rec_en[s0_slot];
+      s0_visit.loop_mode = loop_mode[s0_slot];
+      s0_visit.gen = gen[s0_slot];
       s0_visit.rx_time = bus_i.rx_time;
       s0_visit.sample = (band[s0_slot] <= BandL5) ? bus_i.sample[band[s0_slot]] : '0;
       s0_visit.half_spacing = half_spacing;
@@ -303,7 +305,6 @@ module cph_corr_engine
       .early_i      (code_rsp_i.early),
       .prompt_i     (code_rsp_i.prompt),
       .late_i       (code_rsp_i.late),
-      .gen_i        (gen[s6_q.slot]),
       .sums_o       (acc_old_q),
       .hdr_o        (dump_hdr),
       .prior_phase_o(prior_phase),
@@ -348,7 +349,7 @@ module cph_corr_engine
       .wr_hdr_i         (dump_hdr),
       .wr_sums_i        (acc_old_q),
       .wr_rec_i         (s6_q.rec_en),
-      .wr_loop_i        (loop_mode[s6_q.slot]),
+      .wr_loop_i        (s6_q.loop_mode),
       .rec_pending_o    (rec_pending_o),
       .rec_slot_i       (rec_slot_i),
       .rec_rd_i         (rec_rd_i),
@@ -383,7 +384,7 @@ module cph_corr_engine
         snap_q.snap.carr_fcw    <= s6_q.carr_fcw_next;
         snap_q.snap.code_fcw    <= s6_q.code_fcw_next;
         snap_q.snap.slewing     <= s6_q.slewing;
-        snap_q.snap.loop_mode   <= loop_mode[s6_q.slot];
+        snap_q.snap.loop_mode   <= s6_q.loop_mode;
       end
     end
   end
@@ -454,6 +455,8 @@ module cph_corr_engine
   `CPH_ASSERT(init_no_epoch, s0_valid && s0_init |-> !s0_visit.dump)
   `CPH_ASSERT(wrap_needs_step, commit && code_rsp_i.wrap |-> s6_q.step)
   `CPH_ASSERT(dump_on_epoch, dump |-> s6_q.epoch_start)
+  `CPH_ASSERT(visit_mode_with_gen,
+              commit && s6_q.gen == gen[s6_q.slot] |-> s6_q.loop_mode == loop_mode[s6_q.slot])
   `CPH_ASSERT_KNOWN(code_req_known, code_req_o.valid)
   `CPH_ASSERT_KNOWN(snap_valid_known, snap_o.valid)
   `CPH_ASSERT(snap_held_between, $changed(snap_q.snap) |-> snap_q.valid)
@@ -463,6 +466,7 @@ module cph_corr_engine
   `CPH_COVER(steer_misses_epoch,
              s0_visit.dump && cmd_valid_i && cmd_slot_i == s0_slot && cmd_i.op == ChanSteer)
   `CPH_COVER(tic_on_epoch, commit && s6_q.tic && s6_q.epoch_start)
+  `CPH_COVER(loops_during_visit, commit && s6_q.loop_mode != loop_mode[s6_q.slot])
   `CPH_COVER(restart_discards_visit,
              active_q[3] && kill[s3_q.slot] || active_q[6] && kill[s6_q.slot])
 

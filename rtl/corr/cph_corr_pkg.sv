@@ -10,6 +10,8 @@ package cph_corr_pkg;
     logic               apply;
     logic               tic;
     logic               rec_en;
+    logic               loop_mode;
+    gen_t               gen;
     rx_time_t           rx_time;
     sample_t            sample;
     logic [31:0]        half_spacing;

@@ -290,7 +290,8 @@ class CorrModel:
         mix_i = i_in * COS[sector] + q_in * SIN[sector]
         mix_q = q_in * COS[sector] - i_in * SIN[sector]
 
-        result = dict(chan=chan, cycle=cycle, dump=None, snap=None)
+        result = dict(chan=chan, cycle=cycle, dump=None, snap=None, gen=ch.gen,
+                      loop_mode=ch.loop_mode)
         carr_next = update.carr_fcw if update else ch.carr_fcw
         code_next = update.code_fcw if update else ch.code_fcw
         if dump:
@@ -397,7 +398,7 @@ class CorrModel:
             return
         if result["dump"] is not None:
             dump = result["dump"]
-            dump["hdr"]["gen"] = ch.gen
+            dump["hdr"]["gen"] = result["gen"]
             taken = chan in takes
             lost = ch.rec_flag and not taken
             dump["hdr"]["flags"]["lost"] = int(lost)
@@ -408,11 +409,11 @@ class CorrModel:
                 takes.discard(chan)
             ch.entry = dump
             ch.rec_flag = bool(ch.cfg["rec_en"]) and chan in self.manual
-            ch.loop_flag = ch.loop_mode
-            dump["loop_flag"] = ch.loop_mode
+            ch.loop_flag = result["loop_mode"]
+            dump["loop_flag"] = result["loop_mode"]
             self.dumps[chan].append(dump)
         if result["snap"] is not None:
-            snap = dict(result["snap"], loop_mode=int(ch.loop_mode))
+            snap = dict(result["snap"], loop_mode=int(result["loop_mode"]))
             self.snaps.append((result["cycle"], chan, snap))
 
     def run(self, strobes, samples, tics, events, last_cycle):
@@ -432,8 +433,6 @@ class CorrModel:
             command_chans = {e.chan for e in now if e.kind == "cmd"}
             manual_takes = {e.chan for e in now if e.kind == "take"}
             ready = [r for r in self.inflight if r["cycle"] + PIPE_COMMIT == cycle]
-            gens = {r["chan"]: self.chans[r["chan"]].gen for r in ready}
-            modes = {r["chan"]: self.chans[r["chan"]].loop_mode for r in ready}
             for event in now:
                 if event.kind == "cmd":
                     self.command(event)
@@ -442,11 +441,7 @@ class CorrModel:
                     self.post(event, command_chans)
             for result in ready:
                 self.inflight.remove(result)
-                ch = self.chans[result["chan"]]
-                saved_gen, saved_mode = ch.gen, ch.loop_mode
-                ch.gen, ch.loop_mode = gens[result["chan"]], modes[result["chan"]]
                 self.commit(result, manual_takes)
-                ch.gen, ch.loop_mode = saved_gen, saved_mode
             for chan in manual_takes:
                 ch = self.chans[chan]
                 self.takes.append((cycle, chan, ch.entry if ch.rec_flag else None))
