@@ -141,6 +141,9 @@ Scenarios
    * - A loop post of an old generation is dropped by the correlator
      - ``corr::test_loop_posts``
      - ``loop_post_stale`` (``cph_corr_cmd``)
+   * - LOOPS reaches the slot state during a dump or TIC visit, which keeps the loop mode and generation of its first stage
+     - ``corr::test_loops_near_visit``
+     - ``loops_during_visit`` (``cph_corr_engine``)
    * - A dump whose generation changed during loop processing gives no post
      - ``loop::test_stale_generation``
      - ``LoopPostStale`` (``cph_loop``)

@@ -6,8 +6,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from corr_model import (CHAN_CMD, FLAGS, LOOP_POST, MASK32, MASK64, MBOX_ENTRY_WIDTH, NUM_SLOTS,
-                        OP_CLOSE, OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN, OP_STEER, SIG_CA, SIG_L2C,
-                        SIG_L5, SNAP_WR, STATUS, CorrModel, Event, Struct, Update, unpack_entry)
+                        OP_CLOSE, OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN, OP_STEER, PIPE_COMMIT, SIG_CA,
+                        SIG_L2C, SIG_L5, SNAP_WR, STATUS, CorrModel, Event, Struct, Update,
+                        unpack_entry)
 
 NUM_ENGINES = 2
 CHANS = NUM_ENGINES * NUM_SLOTS
@@ -722,3 +723,59 @@ async def test_open_close_leave_loop_mode(dut):
     assert not loop_updates(close, 1210) and not loop_updates(drop_pending, 1003)
     assert loop_updates(back_to_back, 1301)
     assert not model.chans[close].loop_mode and not model.chans[drop_pending].loop_mode
+
+
+@cocotb.test()
+async def test_loops_near_visit(dut):
+    """LOOPS from two cycles before a dump or TIC visit to its write-back: the first stage decides."""
+    sc = Scenario(seed=103, samples=1700)
+    rng = sc.rng
+    offsets = list(range(-2, PIPE_COMMIT + 1))
+    looped = {chan for chan in range(CHANS) if chan % 2 == 0}
+    for chan in range(CHANS):
+        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
+        if chan in looped:
+            sc.events.append(Event(40 + chan, "cmd", chan, OP_LOOPS_ON))
+    tic_samples = {chan: 700 + 40 * chan for chan in range(CHANS)}
+    sc.tics = [n in tic_samples.values() for n in range(len(sc.strobes))]
+    probe = sc.model()
+
+    # one LOOPS near a dump visit, the opposite one near the channel's own TIC visit
+    used = set(e.cycle for e in sc.events)
+    targets = {}
+    for chan in range(CHANS):
+        offset = offsets[chan // 2]
+        dump = next(d for d in probe.dumps[chan]
+                    if d["cycle"] > 1500 + 200 * chan and d["cycle"] + offset not in used)
+        tic_visit = sc.visit_cycle(tic_samples[chan], chan)
+        assert tic_visit + offset not in used
+        used |= {dump["cycle"] + offset, tic_visit + offset}
+        first, second = (OP_LOOPS_OFF, OP_LOOPS_ON) if chan in looped else (OP_LOOPS_ON, OP_LOOPS_OFF)
+        sc.events += [Event(dump["cycle"] + offset, "cmd", chan, first),
+                      Event(tic_visit + offset, "cmd", chan, second)]
+        later = next(d for d in probe.dumps[chan] if d["cycle"] > dump["cycle"])
+        targets[chan] = (offset, dump, later["hdr"]["epoch"])
+    sc.events.sort(key=lambda e: e.cycle)
+    await play(dut, sc)
+
+    def gen_seen(chan, visit):
+        return sum(e.kind == "cmd" and e.chan == chan and e.cycle < visit for e in sc.events) & 0xFF
+
+    # a command in the cycle of the first stage reaches the slot state after it
+    for chan, (offset, dump, next_epoch) in targets.items():
+        old = int(chan in looped)
+        seen = offset < 0
+        epoch = dump["hdr"]["epoch"]
+        written = [hdr for hdr, _ in sc.seen["written"][chan] if hdr["epoch"] == epoch]
+        assert len(written) == 1, f"chan {chan}: no dump at epoch {epoch}"
+        assert written[0]["gen"] == gen_seen(chan, dump["cycle"]), \
+            f"chan {chan} offset {offset}: generation {written[0]['gen']}"
+        loop_epochs = [hdr["epoch"] for hdr, _ in sc.seen["loop"][chan]]
+        assert (epoch in loop_epochs) == bool(1 - old if seen else old), \
+            f"chan {chan} offset {offset}: dump of epoch {epoch} to the loops {epoch in loop_epochs}"
+        if not old:
+            assert loop_epochs and loop_epochs[0] == (epoch if seen else next_epoch), \
+                f"chan {chan} offset {offset}: first dump to the loops {loop_epochs[:1]}"
+        snaps = dict(snapshots_by_sample(sc, chan))
+        mode = snaps[tic_samples[chan]]["loop_mode"]
+        assert mode == (old if seen else 1 - old), f"chan {chan} offset {offset}: TIC loop mode {mode}"
