@@ -153,6 +153,9 @@ Scenarios
    * - A TIC begins a PPS period and places the edge
      - ``meas::pps_placement``, ``top::test_pps_offsets``
      - ``PpsPlaced`` (``cph_meas_sched``)
+   * - A TIC command completes one to three cycles before a TIC strobe, and the old schedule keeps that TIC
+     - ``meas::tic_command_before_strobe``, ``meas::tic_schedule``, ``meas::pps_placement``
+     - ``OldScheduleTic`` (``cph_meas_sched``)
    * - A time-mark edge is captured with its sample and cycle
      - ``fe::time_mark_capture``, ``top::test_time_marks``
      - ``MarkCaptured`` (``cph_fe``)

@@ -23,7 +23,8 @@ module cph_meas_sched
   localparam int unsigned SplitWidth = 26;
   localparam int unsigned EdgeWidth = OffsetWidth + 4;
   localparam int unsigned CyclesWidth = EdgeWidth - 16;
-  localparam int unsigned HoldCycles = 2;
+  localparam int unsigned FlagStage = 2;
+  localparam int unsigned StepStage = 3;
 
   // The rise lands in cycle T + PpsLatency + round(E): the countdown is loaded in the bus valid
   // cycle T + 1, reaches zero round(E) cycles later, and the fire flop and the output flop add two.
@@ -34,58 +35,63 @@ module cph_meas_sched
   logic tic_now;
   assign tic_now = valid_i && tic_i;
 
-  // arm and stop
-  logic [          31:0] period_q;
-  logic [          31:0] pps_offset_q;
-  logic [          15:0] pps_frac_q;
-  logic [          31:0] pps_width_q;
-  logic [          15:0] pps_tics_q;
-  logic                  armed_q;
-  logic [HoldCycles-1:0] hold_q;
-  logic [          31:0] index_q;
-  logic [          15:0] pps_phase_q;
-  logic [          31:0] next_lo_q;
-  logic [          31:0] next_hi_q;
-  logic                  next_carry_q;
-  logic                  next_hi_pending_q;
-  logic [          32:0] next_lo_sum;
-  logic                  pps_place;
+  // command pipeline
+  // A command in cycle C loads the compare at once, the flag FlagStage cycles later and the step
+  // StepStage cycles later. Each part then changes over when it first serves a strobe in C + 3 or
+  // later, and a strobe before that is decided and stepped by the old schedule.
+  logic [StepStage-1:0]       cmd_q;
+  logic [StepStage-1:0]       enable_q;
+  logic [StepStage-1:0][15:0] cmd_tics_q;
+  logic [StepStage-1:0][31:0] cmd_width_q;
+  logic                       cmd_in_flight;
 
-  assign next_lo_sum = {1'b0, rx_time_i[31:0]} + {1'b0, period_q};
-  assign pps_place   = (pps_tics_q != '0) && (pps_phase_q == '0);
+  assign cmd_in_flight = |cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q       <= '0;
+      enable_q    <= '0;
+      cmd_tics_q  <= '0;
+      cmd_width_q <= '0;
+    end else begin
+      cmd_q       <= {cmd_q[StepStage-2:0], cmd_i};
+      enable_q    <= {enable_q[StepStage-2:0], enable_i};
+      cmd_tics_q  <= {cmd_tics_q[StepStage-2:0], cfg_i.pps_tics};
+      cmd_width_q <= {cmd_width_q[StepStage-2:0], cfg_i.pps_width};
+    end
+  end
+
+  // compare side
+  // The PPS offset is loaded with the compare because the edge pipeline delays it by StepStage
+  // cycles. A TIC of the old schedule leaves a newer compare alone.
+  logic [31:0] period_q;
+  logic [31:0] pps_offset_q;
+  logic [15:0] pps_frac_q;
+  logic [31:0] next_lo_q;
+  logic [31:0] next_hi_q;
+  logic        next_carry_q;
+  logic        next_hi_pending_q;
+  logic [32:0] next_lo_sum;
+  logic        step_compare;
+
+  assign next_lo_sum  = {1'b0, rx_time_i[31:0]} + {1'b0, period_q};
+  assign step_compare = tic_now && !cmd_in_flight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_q          <= '0;
       pps_offset_q      <= '0;
       pps_frac_q        <= '0;
-      pps_width_q       <= '0;
-      pps_tics_q        <= '0;
-      armed_q           <= 1'b0;
-      hold_q            <= '0;
-      index_q           <= '0;
-      pps_phase_q       <= '0;
       next_lo_q         <= '0;
       next_hi_q         <= '0;
       next_carry_q      <= 1'b0;
       next_hi_pending_q <= 1'b0;
     end else begin
-      hold_q            <= {hold_q[HoldCycles-2:0], cmd_i};
       next_hi_pending_q <= 1'b0;
-
-      // schedule step on a tic
-      if (tic_now) begin
-        index_q <= index_q + 32'd1;
-        if (pps_tics_q != '0) begin
-          pps_phase_q <= (pps_phase_q + 16'd1 == pps_tics_q) ? '0 : pps_phase_q + 16'd1;
-        end
-        if (period_q == '0) begin
-          armed_q <= 1'b0;
-        end else begin
-          next_lo_q         <= next_lo_sum[31:0];
-          next_carry_q      <= next_lo_sum[32];
-          next_hi_pending_q <= 1'b1;
-        end
+      if (step_compare && (period_q != '0)) begin
+        next_lo_q         <= next_lo_sum[31:0];
+        next_carry_q      <= next_lo_sum[32];
+        next_hi_pending_q <= 1'b1;
       end
       if (next_hi_pending_q) begin
         next_hi_q <= rx_time_i[63:32] + {31'd0, next_carry_q};
@@ -93,19 +99,61 @@ module cph_meas_sched
 
       // a command in the same cycle wins over the step above
       if (cmd_i) begin
-        armed_q           <= enable_i;
         next_hi_pending_q <= 1'b0;
         if (enable_i) begin
           period_q     <= cfg_i.period;
           pps_offset_q <= cfg_i.pps_offset;
           pps_frac_q   <= cfg_i.pps_offset_frac;
-          pps_width_q  <= cfg_i.pps_width;
-          pps_tics_q   <= cfg_i.pps_tics;
-          index_q      <= '0;
-          pps_phase_q  <= '0;
           next_lo_q    <= cfg_i.start[31:0];
           next_hi_q    <= cfg_i.start[63:32];
         end
+      end
+    end
+  end
+
+  // flag side
+  logic armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= 1'b0;
+    end else begin
+      if (step_compare && (period_q == '0)) begin
+        armed_q <= 1'b0;
+      end
+      if (cmd_q[FlagStage-1]) begin
+        armed_q <= enable_q[FlagStage-1];
+      end
+    end
+  end
+
+  // step side
+  logic [15:0] pps_tics_q;
+  logic [31:0] pps_width_q;
+  logic [31:0] index_q;
+  logic [15:0] pps_phase_q;
+  logic        pps_place;
+
+  assign pps_place = (pps_tics_q != '0) && (pps_phase_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pps_tics_q  <= '0;
+      pps_width_q <= '0;
+      index_q     <= '0;
+      pps_phase_q <= '0;
+    end else begin
+      if (tic_now) begin
+        index_q <= index_q + 32'd1;
+        if (pps_tics_q != '0) begin
+          pps_phase_q <= (pps_phase_q + 16'd1 == pps_tics_q) ? '0 : pps_phase_q + 16'd1;
+        end
+      end
+      if (cmd_q[StepStage-1] && enable_q[StepStage-1]) begin
+        pps_tics_q  <= cmd_tics_q[StepStage-1];
+        pps_width_q <= cmd_width_q[StepStage-1];
+        index_q     <= '0;
+        pps_phase_q <= '0;
       end
     end
   end
@@ -144,9 +192,7 @@ module cph_meas_sched
     end
   end
 
-  // The compare pipeline needs HoldCycles cycles after a command, so the flag is held low until
-  // it has caught up. A strobe in the command cycle itself also sees it low.
-  assign tic_next_o  = armed_q && due_q && (hold_q == '0) && !cmd_i;
+  assign tic_next_o  = armed_q && due_q;
   assign tic_o       = tic_now;
   assign index_o     = index_q;
   assign pps_place_o = pps_place;
@@ -238,13 +284,14 @@ module cph_meas_sched
   assign pps_o = pps_q;
 
   // assertions
-  `CPH_ASSERT(TicOnlyWhenArmed, tic_now |-> armed_q)
-  `CPH_ASSERT(NoTicDuringHold, (hold_q != '0) |-> !tic_next_o)
+  `CPH_ASSERT(TicOnlyWhenArmed, tic_now |-> $past(armed_q))
+  `CPH_ASSERT(OldTicKeepsCompare, tic_now && cmd_in_flight && !cmd_i |=> $stable(next_lo_q))
   `CPH_ASSERT(HighHalfInTime, next_hi_pending_q |-> !tic_now)
   `CPH_ASSERT(FirePulse, fire |=> !fire)
   `CPH_ASSERT_KNOWN(TicNextKnown, tic_next_o)
   `CPH_ASSERT_KNOWN(PpsKnown, pps_q)
 
   `CPH_COVER(PpsPlaced, tic_now && pps_place)
+  `CPH_COVER(OldScheduleTic, tic_now && cmd_in_flight)
 
 endmodule

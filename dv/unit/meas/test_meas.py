@@ -333,26 +333,26 @@ def expected_tics(sc):
     """TIC strobes with their index and PPS placement, from the schedule rules."""
     armed = False
     next_tic = 0
-    hold_until = 0
     index = 0
     pps_phase = 0
     cfg = {}
     tics = []
     strobe_set = set(sc.strobes)
+    pending = sorted(sc.cmds.items())
     rx = 0
     for k in range(sc.cycles):
-        if k in sc.cmds:
-            enable, new_cfg = sc.cmds[k]
+        # a strobe before a command has settled is decided by the schedule before it
+        while pending and pending[0][0] + CMD_SETTLE <= k:
+            _, (enable, new_cfg) = pending.pop(0)
             armed = bool(enable)
             if enable:
                 cfg = dict(new_cfg)
                 next_tic = cfg.get("start", 0)
                 index = 0
                 pps_phase = 0
-                hold_until = k + CMD_SETTLE
         if k not in strobe_set:
             continue
-        if armed and k >= hold_until and rx >= next_tic:
+        if armed and rx >= next_tic:
             tics_pps = cfg.get("pps_tics", 0)
             place = tics_pps != 0 and pps_phase == 0
             if tics_pps:
@@ -538,6 +538,46 @@ async def tic_schedule(dut):
     assert len(tics) > 60
     starts = [t["rx"] for t in tics if t["index"] == 0]
     assert 30 in starts and 560 in starts and 650 in starts
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def tic_command_before_strobe(dut):
+    # a rearm or stop up to two cycles before a TIC strobe leaves that TIC to the old schedule
+    first = 10
+    period = 200
+    pps = {"pps_tics": 1, "pps_offset": 3, "pps_frac": 0x2000, "pps_width": 3}
+    cases = [(lead, enable) for lead in range(CMD_SETTLE + 1) for enable in (1, 0)]
+    sc = Scenario(209, 3000 * len(cases))
+    sc.regular_strobes(first)
+    targets = []
+    arm = 100
+    for lead, enable in cases:
+        start = (arm - first) // CYCLES_PER_SAMPLE + 4
+        rx = start + period
+        strobe = first + CYCLES_PER_SAMPLE * rx
+        sc.cmds[arm] = (1, {"period": period, "start": start, **pps})
+        sc.cmds[strobe - lead] = (enable, {"period": period, "start": rx + 50, **pps, "pps_offset": 5})
+        targets.append((lead, enable, rx, strobe))
+        arm = strobe + 1000
+    await reset(dut)
+    trace = await run(dut, sc)
+    labels = {}
+    for lead, enable, rx, strobe in targets:
+        labels[rx] = f"command {lead} cycles before the strobe of sample {rx}, enable {enable}"
+        assert trace.tic_flags[strobe] == (rx, int(lead < CMD_SETTLE)), labels[rx]
+    check_run(dut, sc, trace)
+
+    marks = {s["records"][0]["beats"][1]: s["records"][0]["beats"] for s in trace.sets}
+    cycles, _ = pps_edge(pps["pps_offset"], pps["pps_frac"])
+    for lead, enable, rx, strobe in targets:
+        if lead < CMD_SETTLE:
+            assert marks[rx][0] >> 32 == 1 and (marks[rx][2] >> 40) & 1, labels[rx]
+            rise = strobe + PPS_LATENCY + cycles
+            assert trace.pps[rise - 1 : rise + 1] == [0, 1], labels[rx]
+        else:
+            assert rx not in marks, labels[rx]
+    # the first TIC of each arm, the TICs left to the old schedule and the first of each rearm
+    assert trace.counters["tic_count"] == sum(1 + int(lead < CMD_SETTLE) + enable for lead, enable in cases)
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
