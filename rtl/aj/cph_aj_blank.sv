@@ -667,6 +667,24 @@ module cph_aj_blank
   end
 
   // decision
+  localparam int unsigned DecidedWidth = $clog2(DecisionLag + 1);
+
+  logic [DecidedWidth-1:0] decided_q;
+  logic                    decision_live;
+
+  // the first DecisionLag frames decide samples before sample 0, which are never blanked
+  assign decision_live = (decided_q == DecidedWidth'(DecisionLag));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q <= '0;
+    end else if (step_q[DecisionStep] && !decision_live) begin
+      decided_q <= decided_q + DecidedWidth'(1);
+    end
+  end
+
+  `CPH_ASSERT(DecidedBound, decided_q <= DecidedWidth'(DecisionLag))
+
   for (genvar b = 0; b < NumBands; b++) begin : g_decision
     band_cfg_t                    cfg;
     logic       [            3:0] pre;
@@ -685,7 +703,7 @@ module cph_aj_blank
       assign ahead[j] = hit_line_q[b][LineDepth-1-j] && (4'(j) <= pre);
     end
 
-    assign blank           = (post_decision_q != '0) || (|ahead);
+    assign blank           = decision_live && ((post_decision_q != '0) || (|ahead));
     assign blanked_next[b] = (window_restart ? '0 : blanked_count_q) + 32'(out_q.blank);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -716,6 +734,8 @@ module cph_aj_blank
     `CPH_ASSERT(BoundClearApart,
                 step_q[BandSpacing*b] && bound_changed[b] |-> !(tag_q[5].valid && band5 == band_t'(b)))
     `CPH_ASSERT(ContinuousPulse, continuous_q[b] |=> !continuous_q[b])
+    `CPH_ASSERT(NoHitBeforeSampleZero,
+                step_q[DecisionStep] && !decision_live |-> !ahead[0] && post_decision_q == '0)
     `CPH_COVER(FullLookAhead, step_q[DecisionStep] && pre == 4'(MaxPre) && hit_line_q[b][0])
 
 `ifndef SYNTHESIS

@@ -428,8 +428,8 @@ class Band:
         self.acc.pulses += pulses
         return out
 
-    def stage_decision(self, line, count, cfg):
-        # line holds the samples of these frames followed by the look-ahead
+    def stage_decision(self, line, count, cfg, first):
+        # line holds the samples of these frames, from sample number first, followed by the look-ahead
         pre = clamp(cfg.pre, 0, MAX_PRE)
         post = cfg.post
         p_d = self.post_decision
@@ -438,7 +438,8 @@ class Band:
         hits = [h for _, _, h in line]
         for j in range(count):
             xi, xq, hit = line[j]
-            blank = p_d > 0 or any(hits[j:j + pre + 1])
+            # a sample before sample 0 is never blanked
+            blank = first + j >= 0 and (p_d > 0 or any(hits[j:j + pre + 1]))
             p_d = post if hit else (p_d - 1 if p_d > 0 else 0)
             blanked += blank
             out.append((xi << 3, xq << 3, 1 if blank else 0))
@@ -623,7 +624,7 @@ class Band:
             self.line_entry = line[1:]
             line = self.line_decision + self.stage_entry(line[:1], cfg, frame0 + j, continuous)
             self.line_decision = line[1:]
-            line = self.line_notch[0] + self.stage_decision(line, 1, cfg)
+            line = self.line_notch[0] + self.stage_decision(line, 1, cfg, frame0 + j - DECISION_LAG)
             self.line_notch[0] = line[1:]
             held = self.sections[0].en
             out, en = self.stage_notch(0, line[:1], cfg, frame0 + j, events, event_count, [1])

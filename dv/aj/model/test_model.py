@@ -433,7 +433,7 @@ def blank_flags(raw, pre, post, max_run):
                                                  max_run=max_run, clip_blank=0, notch_en=0))
     band = am.Band(0)
     hits = band.stage_entry([(1500 if r else 300, 0, False) for r in raw], cfg, 0, [])
-    out = band.stage_decision(hits + [(0, 0, 0)] * am.MAX_PRE, len(hits), cfg)
+    out = band.stage_decision(hits + [(0, 0, 0)] * am.MAX_PRE, len(hits), cfg, 0)
     return np.asarray([b for _, _, b in out], dtype=np.int64)
 
 

@@ -251,7 +251,7 @@ def _front(adc_i, adc_q, dc_en, dc_shift, blank_en, fixed, factor, fixed_thresho
             for j in range(n, n + pre + 1):
                 if hit[j]:
                     b = True
-            blank[n] = b
+            blank[n] = b and n >= PAD
             p_d = post if hit[n] else (p_d - 1 if p_d > 0 else 0)
 
         # section 0, for its zero and engage state only

@@ -56,8 +56,8 @@ class TracedBand(am.Band):
             trace["run"].append(self.run)
         return out
 
-    def stage_decision(self, line, count, cfg):
-        out = super().stage_decision(line, count, cfg)
+    def stage_decision(self, line, count, cfg, first):
+        out = super().stage_decision(line, count, cfg, first)
         setting = (cfg.blank_en, cfg.pre, cfg.post, cfg.max_run)
         idle = (self.run == 0 and self.post_entry == 0 and self.post_decision == 0
                 and not any(hit for _, _, hit in self.line_decision))

@@ -5,7 +5,7 @@ import numpy as np
 
 import aj_model as am
 import aj_signals as sig
-from aj_bench import REG, Bench, Command, band_reg, check, place, traced_block
+from aj_bench import REG, Bench, Command, band_reg, check, place, stats_reg, traced_block
 from aj_cases import OFF
 from test_aj_random import status_problems
 from test_aj_stream import (check_live_reads, check_stats, configure, latch_cycles, reads_after_events,
@@ -590,4 +590,43 @@ async def test_commit_inside_an_episode(dut):
     burst = by_sample(expected.blank[:, 2], am.DECISION_LAG)[860:890]
     if not burst.all():
         problems.append(f"band 2: the burst after the commit in the tail has {int(burst.sum())} of 30 samples blanked")
+    check(problems, bench.log)
+
+
+# hits right after reset
+
+GAIN_WINDOW = 1 << am.BAND_FIELDS["gw"][3]
+# the gain loop counts samples -15 to -1 and, after the blank, samples 44 on
+FIRST_GAIN_END = GAIN_WINDOW - am.QUANT_LAG + 44 - 1
+
+
+@cocotb.test()
+async def test_hits_in_the_first_samples(dut):
+    """Full-scale samples 0 to 3 at the reset values blank samples 0 to 43 and none before sample 0, so the
+    first window counts 44 blanked samples and every gain window closes on its own sample."""
+    bench = Bench(dut, seed=36)
+    await bench.start()
+    count = 6000
+    adc_i, adc_q = sig.adc_bands([sig.thermal_noise(count, 60.0, 60 + band) for band in range(am.NUM_BANDS)])
+    adc_i[:4] = 2047
+    await bench.write(REG["STATS_WINDOW"], 8)
+    gaps, start, cycles = strobe_plan(bench, count)
+
+    # STATE four frames after each window's end, where a window that closed late still shows the old code
+    ends = FIRST_GAIN_END + GAIN_WINDOW * np.arange(5)
+    reads = [Command(int(cycles[end + am.QUANT_LAG + 4]) + 2 * band, band_reg(band, "STATE"), write=False,
+                     tag=("state", band)) for end in ends for band in range(am.NUM_BANDS)]
+    run, expected = await checked_play(bench, adc_i, adc_q, gaps, start, reads)
+
+    problems = []
+    for band in range(am.NUM_BANDS):
+        read = [cmd.rdata for cmd in run.commands if cmd.tag == ("stats", 0, stats_reg(band, "BLANKED"))]
+        modeled = expected.stats[0].bands[band].blanked
+        if read != [44] or modeled != 44:
+            problems.append(f"band {band}: BLANKED of the first window read {read}, modeled {modeled}, expected 44")
+        gain = expected.gain[:, band].astype(np.int64)
+        steps = np.nonzero(np.diff(gain))[0] + 1 - am.QUANT_LAG
+        bench.log.info(f"band {band}: BLANKED {read}, gain steps after samples {steps.tolist()}")
+        if steps.tolist() != ends.tolist():
+            problems.append(f"band {band}: gain steps after samples {steps.tolist()}, expected {ends.tolist()}")
     check(problems, bench.log)
