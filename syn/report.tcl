@@ -28,8 +28,12 @@ set cells 0
 set area 0.0
 set unit_cells [dict create]
 set unit_area [dict create]
+set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  }
   if { [$master isFiller] || [string match -nocase *TAPCELL* [$master getName]] ||
        [string match -nocase DECAP* [$master getName]] } {
     continue
@@ -74,15 +78,36 @@ foreach unit [lsort [dict keys $unit_cells]] {
     [dict get $unit_cells $unit] [dict get $unit_area $unit]]
 }
 
-# Before placement the reset tree is unbuffered, so only flop D pins and outputs are timed
-# there, and paths from the reset synchronizer are left out. all_registers -data_pins also
-# returns the asynchronous reset pins.
+# Before placement the reset tree is unbuffered, so the asynchronous reset and set pins of the
+# flops are left out there (all_registers -data_pins returns them with the data pins), and so
+# are the paths from the reset synchronizer. Every macro input pin stays an endpoint.
 if { $stage == "synth" } {
   set ends [all_outputs]
+  set macro_ends {}
+  set async_ports [dict create]
   foreach pin [all_registers -data_pins] {
-    if { [string match */D [get_full_name $pin]] } {
-      lappend ends $pin
+    set port [get_property [$pin instance] ref_name]/[get_property $pin lib_pin_name]
+    if { ![dict exists $async_ports $port] } {
+      set async 0
+      foreach edge [get_timing_edges -to $pin] {
+        if { [$edge role] in {recovery removal} } {
+          set async 1
+        }
+      }
+      dict set async_ports $port $async
     }
+    if { [dict get $async_ports $port] } {
+      continue
+    }
+    lappend ends $pin
+    if { [get_property [$pin instance] is_memory] } {
+      lappend macro_ends $pin
+    }
+  }
+  puts [format "synth %s: %d endpoints, %d of them macro input pins of %d macros" $top \
+    [llength $ends] [llength $macro_ends] $macros]
+  if { $macros > 0 && [llength $macro_ends] == 0 } {
+    fail "no macro input pin among the timing endpoints"
   }
   set starts [all_inputs]
   foreach reg [all_registers] {
@@ -91,8 +116,8 @@ if { $stage == "synth" } {
     }
   }
 
-  # the worst setup slack from the data pins at each corner
-  proc report_setup { label starts ends } {
+  # the worst setup slack from the data pins at each corner, and at the macro pins alone
+  proc report_setup { label starts ends macro_ends } {
     foreach corner $::env(CORNERS) {
       set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $corner \
         -group_path_count 1]
@@ -102,16 +127,25 @@ if { $stage == "synth" } {
       # read the slack before report_checks, which invalidates the path objects
       set slack [sta::format_time [[lindex $paths 0] slack] 1]
       report_checks -path_delay max -from $starts -to $ends -corner $corner
-      puts "synth $::env(DESIGN_NAME) $corner$label: worst setup slack $slack ps"
+      set macro_slack ""
+      if { [llength $macro_ends] > 0 } {
+        set paths [find_timing_paths -path_delay max -from $starts -to $macro_ends -corner $corner \
+          -group_path_count 1]
+        if { [llength $paths] == 0 } {
+          fail "no timed path into a macro at corner $corner$label"
+        }
+        set macro_slack ", at macro pins [sta::format_time [[lindex $paths 0] slack] 1] ps"
+      }
+      puts "synth $::env(DESIGN_NAME) $corner$label: worst setup slack $slack ps$macro_slack"
     }
   }
 
-  report_setup "" $starts $ends
+  report_setup "" $starts $ends $macro_ends
 
   # A wide enable net on a small gate shows a delay that placement repairs, so the figure
   # after repair_design (resizing and buffering, no wire load yet) judges the logic depth.
   repair_design
-  report_setup " after repair_design" $starts $ends
+  report_setup " after repair_design" $starts $ends $macro_ends
   exit 0
 }
 
