@@ -120,7 +120,7 @@ if { $stage == "synth" } {
   proc report_setup { label starts ends macro_ends } {
     foreach corner $::env(CORNERS) {
       set paths [find_timing_paths -path_delay max -from $starts -to $ends -corner $corner \
-        -group_path_count 1]
+        -group_path_count 1 -sort_by_slack]
       if { [llength $paths] == 0 } {
         fail "no timed path at corner $corner$label"
       }
@@ -130,7 +130,7 @@ if { $stage == "synth" } {
       set macro_slack ""
       if { [llength $macro_ends] > 0 } {
         set paths [find_timing_paths -path_delay max -from $starts -to $macro_ends -corner $corner \
-          -group_path_count 1]
+          -group_path_count 1 -sort_by_slack]
         if { [llength $paths] == 0 } {
           fail "no timed path into a macro at corner $corner$label"
         }
