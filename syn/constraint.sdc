@@ -14,23 +14,32 @@ set io_min [expr {$clk_period * 0.02}]
 # neighbour hangs on the same tree. Counted from the clock port, every input would
 # carry the whole insertion delay (about 390 ps in cph_corr) as a hold violation.
 set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
-set inputs [all_inputs -no_clocks]
+set inputs {}
+foreach port [all_inputs -no_clocks] {
+  if { [get_name $port] != "time_mark_i" } {
+    lappend inputs $port
+  }
+}
 set_input_delay -max $io_max -clock $clk_name -reference_pin $reference $inputs
 set_input_delay -min $io_min -clock $clk_name -reference_pin $reference $inputs
 set_output_delay -max $io_max -clock $clk_name -reference_pin $reference [all_outputs]
 set_output_delay -min [expr {-$io_min}] -clock $clk_name -reference_pin $reference [all_outputs]
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
 # asynchronous inputs
-# At the top rst_ni only reaches cph_rst_sync, and time_mark_i only ever reaches
-# cph_sync, so neither has a timed path into the core. The synchronizers resolve
-# them. A unit laid out alone gets the synchronized reset on its rst_ni, which
-# is timed like any other input.
-if { [llength [get_cells -quiet u_rst_sync]] > 0 } {
+# At the top rst_ni only reaches the flops of cph_rst_sync (flattened or not), which resolve
+# its release. A unit laid out alone gets the synchronized reset on its rst_ni, which is timed
+# like any other input.
+if { [llength [get_cells -quiet u_rst_sync*]] > 0 } {
   set_false_path -from [get_ports rst_ni]
 }
+
+# time_mark_i only reaches the first flop of its synchronizer, and the edge cycle is counted
+# from that flop, so the delay from the pin to it is bounded by the port budgets. The input
+# has no clock, so the bounds leave out the clock latency.
 if { [llength [get_ports -quiet time_mark_i]] > 0 } {
-  set_false_path -from [get_ports time_mark_i]
+  set_max_delay -ignore_clock_latency -from [get_ports time_mark_i] $io_max
+  set_min_delay -ignore_clock_latency -from [get_ports time_mark_i] $io_min
 }
