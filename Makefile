@@ -37,7 +37,7 @@ SBY_FILES ?= $(wildcard $(ROOT)/formal/*/*.sby)
 
 need_flist = test -f $(FLIST_$(1)) || { echo "$(2) $(1): file list $(FLIST_$(1)) is missing"; exit 1; }
 
-.PHONY: all lint elab test formal mutants synth synth-aj synth-reduced pnr gate gate-rtl clean
+.PHONY: all lint elab test formal mutants synth synth-aj synth-reduced pnr sta-top gate gate-rtl clean
 
 all: lint elab test
 
@@ -321,10 +321,33 @@ PNR_UNITS ?= cph_code cph_fe cph_acq cph_corr cph_loop cph_meas cph_host
 pnr:
 	+@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
-	done; exit $$status
+	done; \
+	$(MAKE) --no-print-directory sta-top || status=1; exit $$status
 
 pnr-%:
 	$(call orfs_run,pnr-$*,$(PNR_CONFIG),finish,CPH_PNR_UNIT=$*)
+
+# The unit layouts joined under the top's own logic (synthesized with the units as black boxes) and
+# timed at each corner. STA_TOP_STAGE=synth joins the synthesized units instead, with ideal clocks.
+STA_TOP_STAGE ?= route
+STA_TOP_CORNERS ?= WC BC
+
+sta-top:
+	@test -d $(FLOW_HOME) || { echo "sta-top: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
+	@mkdir -p $(ROOT)/build/syn
+	@echo "sta-top: joining the $(STA_TOP_STAGE) results of the units, log build/syn/sta-top.log"
+	+@log=$(ROOT)/build/syn/sta-top.log; status=0; \
+	if $(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) CPH_PNR_GLUE=1 do-yosys-canonicalize do-yosys > $$log 2>&1; then \
+	  for corner in $(STA_TOP_CORNERS); do \
+	    CPH_STA_CORNER=$$corner CPH_STA_STAGE=$(STA_TOP_STAGE) $(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) CPH_PNR_GLUE=1 \
+	      OPENROAD_EXE=$$(command -v sta) run RUN_SCRIPT=$(ROOT)/syn/sta_top.tcl \
+	      RUN_LOG_NAME_STEM=sta_top_$$corner >> $$log 2>&1 || status=1; \
+	  done; \
+	else \
+	  tail -40 $$log; status=1; \
+	fi; \
+	grep -E '^sta-top[: ]' $$log || true; \
+	if [ $$status != 0 ]; then echo "sta-top: FAILED"; exit 1; fi
 
 # the whole block at reduced size, synthesized only, for the gate-level run
 synth-reduced:

@@ -3,8 +3,13 @@
 # the default file list one at a time, each from this config and the block's
 # SDC. CPH_PNR_UNIT names the unit and CPH_PNR_PARAMS_<unit> its parameters.
 CPH_PNR_UNIT ?= cph_code
+# every unit takes the parameters of its instance in a top of one engine and eight
+# acquisition correlators, so that make sta-top can join the unit layouts
 CPH_PNR_PARAMS_cph_acq = AcqCorrelators 8
 CPH_PNR_PARAMS_cph_corr = NumEngines 1
+CPH_PNR_PARAMS_cph_loop = NumEngines 1
+CPH_PNR_PARAMS_cph_meas = NumEngines 1
+CPH_PNR_PARAMS_cph_host = NumEngines 1
 # the whole block at reduced size, synthesized only (make synth-reduced), for the gate-level run
 CPH_PNR_PARAMS_cph_top = NumEngines 1 AcqCorrelators 32
 # the snapshot macros are 167 um tall, so the acquisition core is made taller
@@ -18,4 +23,12 @@ export VERILOG_TOP_PARAMS = $(CPH_PNR_PARAMS_$(CPH_PNR_UNIT))
 export SYNTH_KEEP_MODULES =
 ifneq ($(CPH_PNR_UTIL_$(CPH_PNR_UNIT)),)
 export CORE_UTILIZATION = $(CPH_PNR_UTIL_$(CPH_PNR_UNIT))
+endif
+
+# the top's own logic at the parameters of the unit layouts, units as black boxes (make sta-top)
+ifeq ($(CPH_PNR_GLUE),1)
+export DESIGN_NAME = cph_top
+export DESIGN_NICKNAME = pnr_cph_top_glue
+export VERILOG_TOP_PARAMS = $(CPH_PNR_PARAMS_cph_corr) $(CPH_PNR_PARAMS_cph_acq)
+export SYNTH_BLACKBOXES = cph_fe cph_corr cph_loop cph_meas cph_acq cph_host
 endif
