@@ -1023,8 +1023,9 @@ The two readers share the read port instead of keeping two copies of the sums. A
 is registered before it reaches the register file, so its beat returns two cycles after the read and
 the port is known to be busy one cycle ahead. The loops read the whole entry only in a cycle in which
 no record read holds the port of any engine, and capture it one cycle after their read. A record holds
-the port for eight cycles, so a loop read waits eight cycles for each dump record written back to
-back, at most 36 records after one sample.
+the port for eight cycles. While a loop flag is set, the record writer starts no dump record in a
+cycle in which the port is busy, so a loop read waits at most eight cycles for the port under any
+record load.
 
 The ring
 ~~~~~~~~

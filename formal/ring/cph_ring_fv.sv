@@ -389,6 +389,7 @@ module cph_ring_fv
       .acq_beat_i   (acq_beat),
       .acq_ready_o  (acq_ready),
       .rec_pending_i(pending_q),
+      .rec_hold_i   (1'b0),
       .rec_sel_o    (rec_sel),
       .rec_rd_o     (rec_rd),
       .rec_beat_i   (dump_beat),

@@ -27,6 +27,7 @@ module cph_corr #(
     input  cph_pkg::beat_rd_t                       rec_rd_i,
     input  logic                                    rec_take_i,
     output logic                  [           63:0] rec_beat_o,
+    output logic                                    rec_hold_o,
     output logic                  [ NumEngines-1:0] loop_dump_valid_o,
     output cph_pkg::slot_t        [ NumEngines-1:0] loop_dump_slot_o,
     output logic                  [NumChannels-1:0] loop_pending_o,
@@ -208,6 +209,8 @@ module cph_corr #(
   end
 
   // the loops read a mailbox in a cycle without a record read and get the entry a cycle later
+  localparam int unsigned LoopWaitLimit = cph_pkg::RecBeats;
+
   logic [cph_pkg::EngineWidth-1:0] loop_engine_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,6 +224,10 @@ module cph_corr #(
   assign loop_ready_o = !(|engine_rec_busy);
   assign loop_entry_o = engine_loop_entry[loop_engine_q];
 
+  // While a loop flag is set, a new record read waits for a free port cycle, which the loops can
+  // use, so a loop read never waits longer than one record.
+  assign rec_hold_o   = |engine_rec_busy && |loop_pending_o;
+
   `CPH_ASSERT(cmd_chan_range, cmd_valid && cmd.op != cph_pkg::ChanNop |-> cmd_loc.valid)
   `CPH_ASSERT(post_chan_range, loop_post_i.valid |-> post_loc.valid)
   `CPH_ASSERT(rec_read_range, rec_rd_i.valid |-> rec_loc.valid)
@@ -228,6 +235,8 @@ module cph_corr #(
   `CPH_ASSERT(loop_take_range, loop_take_i |-> loop_loc.valid)
   `CPH_ASSERT(loop_take_ready, loop_take_i |-> loop_ready_o)
   `CPH_ASSERT(one_record_read, $onehot0(engine_rec_busy))
+  `CPH_ASSERT(record_held, rec_hold_o |-> !(rec_rd_i.valid && rec_rd_i.beat == '0))
+  `CPH_ASSERT(loop_wait_bound, not ((|loop_pending_o && !loop_ready_o) [* LoopWaitLimit + 1]))
   `CPH_ASSERT_KNOWN(cmd_valid_known, cmd_valid)
   `CPH_ASSERT_KNOWN(loop_post_known, loop_post_i.valid)
 

@@ -21,6 +21,7 @@ module cph_host_arb
     input  logic      [           63:0] acq_beat_i,
     output logic                        acq_ready_o,
     input  logic      [NumChannels-1:0] rec_pending_i,
+    input  logic                        rec_hold_i,
     output chan_t                       rec_sel_o,
     output beat_rd_t                    rec_rd_o,
     input  logic      [           63:0] rec_beat_i,
@@ -119,10 +120,10 @@ module cph_host_arb
     end
   end
 
-  // dump candidate
+  // dump candidate, not started while the mailbox port is held for the loops
   logic dump_valid;
 
-  assign dump_valid = sel_valid_q && pending_any[sel_q];
+  assign dump_valid = sel_valid_q && pending_any[sel_q] && !rec_hold_i;
 
   // Source priority, held on the TIC source for a whole set and on one source from the first
   // beat read of a record to its ready.
@@ -238,6 +239,7 @@ module cph_host_arb
   `CPH_ASSERT(OneRead, $onehot0({tic_rd_o.valid, mark_rd_o.valid, acq_rd_o.valid, rec_rd_o.valid}))
   `CPH_ASSERT(ReadOffered, offer_rd_i.valid |-> offer_valid_o)
   `CPH_ASSERT(TakePending, rec_take_o |-> pending_any[rec_sel_o])
+  `CPH_ASSERT(DumpHeld, rec_hold_i && !read_q |-> !rec_rd_o.valid && !rec_take_o)
   `CPH_ASSERT(SelectInRange, sel_valid_q |-> (32'(sel_q) < NumChannels))
   `CPH_ASSERT(SelectHeld, read_q && (read_source_q == SourceDump) |-> $stable(rec_sel_o))
   `CPH_ASSERT(LockOnlyTic, lock_q |-> !(mark_ready_o || acq_ready_o || rec_take_o))

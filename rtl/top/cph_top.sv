@@ -113,6 +113,7 @@ module cph_top
   beat_rd_t                       rec_rd;
   logic         [           63:0] rec_beat;
   logic                           rec_take;
+  logic                           rec_hold;
   logic         [ NumEngines-1:0] loop_dump_valid;
   slot_t        [ NumEngines-1:0] loop_dump_slot;
   logic         [NumChannels-1:0] loop_pending;
@@ -214,6 +215,7 @@ module cph_top
       .rec_rd_i         (rec_rd),
       .rec_take_i       (rec_take),
       .rec_beat_o       (rec_beat),
+      .rec_hold_o       (rec_hold),
       .loop_dump_valid_o(loop_dump_valid),
       .loop_dump_slot_o (loop_dump_slot),
       .loop_pending_o   (loop_pending),
@@ -375,6 +377,7 @@ module cph_top
       .status_word_o       (status_word),
       .status_i            (chan_status),
       .rec_pending_i       (rec_pending),
+      .rec_hold_i          (rec_hold),
       .rec_sel_o           (rec_sel),
       .rec_rd_o            (rec_rd),
       .rec_beat_i          (rec_beat),

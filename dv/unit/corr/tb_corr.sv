@@ -25,6 +25,7 @@ module tb_corr
   input  logic                                      rec_take_i,
   output logic                                      rec_read_o,
   output logic                                      rec_busy_o,
+  output logic                                      rec_hold_o,
   output logic                                      rec_done_o,
   output logic                [$bits(record_t)-1:0] rec_record_o,
   output logic                [NumEngines-1:0]      loop_dump_valid_o,
@@ -70,22 +71,25 @@ module tb_corr
   logic                      rec_ready;
   logic [63:0]               rec_beat;
   logic                      loop_ready;
+  logic                      rec_hold;
 
   // Record reader as the host drives it: a take of a pending record reads beat 0 in its own cycle
   // and beats 1 to 7 after it, with ready on beat 7. A take of a record that is not pending is a
-  // ready without a read.
+  // ready without a read. A take during a hold does nothing.
   logic  read_q;
   beat_t read_beat_q;
   chan_t read_chan_q;
   logic  read_start;
 
-  assign read_start   = rec_take_i && !read_q && rec_pending_o[rec_sel_i];
+  assign read_start   = rec_take_i && !read_q && !rec_hold && rec_pending_o[rec_sel_i];
   assign rec_sel      = read_q ? read_chan_q : chan_t'(rec_sel_i);
   assign rec_rd.valid = read_start || read_q;
   assign rec_rd.beat  = read_q ? read_beat_q : '0;
-  assign rec_ready    = read_q ? (read_beat_q == beat_t'(RecBeats - 1)) : (rec_take_i && !read_start);
+  assign rec_ready    = read_q ? (read_beat_q == beat_t'(RecBeats - 1)) :
+                        (rec_take_i && !rec_hold && !read_start);
   assign rec_read_o   = read_start;
   assign rec_busy_o   = read_q;
+  assign rec_hold_o   = rec_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,6 +158,7 @@ module tb_corr
     .rec_rd_i         (rec_rd),
     .rec_take_i       (rec_ready),
     .rec_beat_o       (rec_beat),
+    .rec_hold_o       (rec_hold),
     .loop_dump_valid_o(loop_dump_valid_o),
     .loop_dump_slot_o (dump_slot),
     .loop_pending_o   (loop_pending_o),

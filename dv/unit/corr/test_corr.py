@@ -126,8 +126,8 @@ async def run_dut(dut, scenario):
     snap_width = SNAP_WR.width
     entry_width = MBOX_ENTRY_WIDTH
 
-    # A record read holds the reader for eight cycles, so automatic reads keep out of the way of
-    # the scenario's own takes.
+    # A record read holds the reader for eight cycles and the port for one more, so automatic reads
+    # keep out of the way of the scenario's own takes.
     manual_cycles = sorted(e.cycle for e in scenario.events if e.kind == "take")
     reading = deque()
     read_end = -1
@@ -173,12 +173,14 @@ async def run_dut(dut, scenario):
             item = [cycle, rec_take, None]
             if takes:
                 seen["takes"].append(item)
+            held = int(dut.rec_hold_o.value)
+            assert not (takes and held), f"cycle {cycle}: take of chan {rec_take} held"
             if int(dut.rec_read_o.value):
                 reading.append((item, not takes))
                 read_end = cycle + REC_BEATS - 1
                 read_chan = rec_take
             else:
-                assert takes, f"cycle {cycle}: automatic take of chan {rec_take} not read"
+                assert takes or held, f"cycle {cycle}: automatic take of chan {rec_take} not read"
         if int(dut.rec_done_o.value):
             (item, auto) = reading.popleft()
             entry, chan, rtype, seq = unpack_record(int(dut.rec_record_o.value))
@@ -213,7 +215,7 @@ async def run_dut(dut, scenario):
 
         pending = int(dut.rec_pending_o.value)
         rec_next = None
-        if cycle + 1 > read_end and not manual_soon(cycle + 1, cycle + REC_BEATS):
+        if cycle + 1 > read_end and not manual_soon(cycle + 1, cycle + REC_BEATS + 1):
             for chan in range(CHANS):
                 if ((pending >> chan) & 1 and chan != rec_take and chan not in scenario.manual
                         and not (chan == read_chan and cycle <= read_end)):
@@ -722,3 +724,84 @@ async def test_open_close_leave_loop_mode(dut):
     assert not loop_updates(close, 1210) and not loop_updates(drop_pending, 1003)
     assert loop_updates(back_to_back, 1301)
     assert not model.chans[close].loop_mode and not model.chans[drop_pending].loop_mode
+
+
+@cocotb.test()
+async def test_loop_reads_under_record_load(dut):
+    """Loop reads get the port within eight cycles while dump records are read back to back."""
+    rng = random.Random(61)
+    loop_chans = [e * NUM_SLOTS for e in range(NUM_ENGINES)]
+    cmds = []
+    for chan in range(CHANS):
+        if chan in loop_chans:
+            event = open_event(rng, 0, chan, sig=SIG_CA, band=0, rec_en=0, code_len=31)
+            event.update.code_fcw = 0x40000000
+        else:
+            event = open_event(rng, 0, chan, sig=SIG_CA, band=0, code_len=rng.randint(1, 3))
+            event.update.code_fcw = 0x80000000
+        cmds.append(event)
+    cmds += [Event(0, "cmd", chan, OP_LOOPS_ON) for chan in loop_chans]
+    await reset(dut)
+
+    cycles = 12000
+    read_end = -1
+    read_chan = None
+    rec_pending = loop_pending = 0
+    rec_next = loop_next = taken = None
+    reads = loop_events = loop_takes = 0
+    wait = longest = 0
+    for cycle in range(cycles):
+        dut.strobe_i.value = int(cycle % 9 == 0)
+        dut.l1_i.value, dut.l2_i.value, dut.l5_i.value = (rng.getrandbits(8) for _ in range(3))
+        dut.cmd_valid_i.value = int(cycle < len(cmds))
+        if cycle < len(cmds):
+            e = cmds[cycle]
+            dut.cmd_i.value = CHAN_CMD.pack(dict(op=e.op, chan=e.chan, cfg=e.cfg or {},
+                                                 update=e.update.fields() if e.update else {}))
+
+        # the writer takes a pending record as soon as the previous one has been read
+        rec_next = None
+        if cycle > read_end:
+            ready = [c for c in range(CHANS)
+                     if (rec_pending >> c) & 1 and not (c == read_chan and cycle == read_end + 1)]
+            rec_next = rng.choice(ready) if ready else None
+        dut.rec_take_i.value = int(rec_next is not None)
+        dut.rec_sel_i.value = 0 if rec_next is None else rec_next
+
+        # the loops ask for the port while a loop flag is set, which clears a cycle after the take
+        loop_next = next((c for c in loop_chans if (loop_pending >> c) & 1 and c != taken), None)
+        dut.loop_take_i.value = int(loop_next is not None)
+        dut.loop_sel_i.value = 0 if loop_next is None else loop_next
+
+        await ReadOnly()
+        if rec_next is not None and int(dut.rec_read_o.value):
+            read_end = cycle + REC_BEATS - 1
+            read_chan = rec_next
+            reads += 1
+        loop_events += bin(int(dut.loop_dump_valid_o.value)).count("1")
+        taken = None
+        if loop_next is not None:
+            if int(dut.loop_taken_o.value):
+                loop_takes += 1
+                taken = loop_next
+                wait = 0
+            else:
+                wait += 1
+                longest = max(longest, wait)
+        else:
+            wait = 0
+        rec_pending = int(dut.rec_pending_o.value)
+        loop_pending = int(dut.loop_pending_o.value)
+        await RisingEdge(dut.clk_i)
+    dut.strobe_i.value = 0
+    dut.cmd_valid_i.value = 0
+    dut.rec_take_i.value = 0
+    dut.loop_take_i.value = 0
+
+    dut._log.info("%d record reads in %d cycles, %d loop takes for %d loop dumps, longest wait %d",
+                  reads, cycles, loop_takes, loop_events, longest)
+    assert reads * (REC_BEATS + 1) > 0.9 * (cycles - 1000), f"only {reads} record reads"
+    assert loop_events >= 8 * len(loop_chans), f"only {loop_events} loop dumps"
+    assert longest <= REC_BEATS, f"a loop read waited {longest} cycles for the port"
+    assert loop_takes >= loop_events - len(loop_chans), \
+        f"{loop_takes} loop takes for {loop_events} loop dumps"

@@ -414,6 +414,7 @@ module tb_host
       .status_word_o       (status_word),
       .status_i            (chan_status_word(status_q, status_word_q)),
       .rec_pending_i       (pending_q),
+      .rec_hold_i          (1'b0),
       .rec_sel_o           (rec_sel),
       .rec_rd_o            (dump_rd),
       .rec_beat_i          (dump_beat),
