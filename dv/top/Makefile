@@ -56,7 +56,7 @@ COMPILE_ARGS += -GEnableL2c=0 -GEnableL5=0
 COCOTB_TEST_MODULES = test_l1
 else
 FLIST := $(RTL_DIR)/cph.f
-COCOTB_TEST_MODULES = test_top,test_top_more
+COCOTB_TEST_MODULES = test_top,test_top_more,test_top_load
 endif
 
 COMPILE_ARGS += -F $(FLIST) --assert -Wno-fatal -Wno-lint -Wno-style

@@ -1,0 +1,142 @@
+import math
+
+import cocotb
+
+import cph_loopcoef
+from cph_bench import Bench, check
+from cph_cases import ca
+from cph_synth import random_samples
+
+# loop work per dump, take to post
+LOOP_WORK = 102
+# longest wait of a loop read for record reads, 36 records of eight cycles
+RECORD_WAIT = 36 * 8
+# event queueing, post to pending register, two status reads
+SLACK = 30
+WATCHDOG_CYCLES = 400_000
+
+
+def short_ca(prn, band, code_len, code_fcw, rec_en=False):
+    cfg = ca(prn, band, code_fcw=code_fcw, rec_en=rec_en)
+    cfg.code_len = code_len
+    return cfg
+
+
+def epoch_samples(cfg):
+    samples, rest = divmod(cfg.code_len << 32, cfg.code_fcw)
+    assert rest == 0, f"code length {cfg.code_len} at FCW {cfg.code_fcw:#x} has no whole epoch"
+    return samples
+
+
+async def start(dut, seed, loop_cfgs, host_cfgs, cycles, ring_size=1024):
+    """Open the host channels, open the loop channels and hand them to the loops, then play."""
+    bench = Bench(dut, seed=seed, watchdog_cycles=WATCHDOG_CYCLES)
+    await bench.start()
+    samples_i, samples_q = random_samples(cycles // bench.spacing + 200, seed=seed)
+    bench.load(samples_i, samples_q)
+    await bench.ring(size=ring_size)
+    for chan, cfg in host_cfgs.items():
+        await bench.drv.chan_open(chan, cfg)
+
+    # 1 ms gains move the FCWs of these short epochs by parts in 1e6 at most
+    ctrl, coefs = cph_loopcoef.loops(15.0, 5.0, 1.0)
+    for chan, cfg in loop_cfgs.items():
+        await bench.drv.chan_open(chan, cfg)
+        coefs[7] = cfg.code_fcw
+        await bench.drv.loops(chan, True, ctrl, coefs)
+    await bench.play()
+    return bench
+
+
+async def watch_updates(bench, periods, bound, until):
+    """Poll EPOCH and APPLIED_EPOCH of the loop channels up to cycle `until`. With every dump
+    posted within `bound` cycles, or a newer dump of the same channel posted in its place, a
+    channel lags its own epoch count by at most ceil(bound / period) - 1 epochs once that many
+    loop-mode dumps lie behind it."""
+    drv = bench.drv
+    allowed = {chan: max(math.ceil(bound / period) - 1, 0) for chan, period in periods.items()}
+    worst = dict.fromkeys(periods, 0)
+    updates = {chan: set() for chan in periods}
+    late = {chan: [] for chan in periods}
+    epochs = dict.fromkeys(periods, 0)
+    while bench.now() < until:
+        for chan in periods:
+            # epoch first, so that a read pair never shows more lag than there was
+            epoch = await drv.chan_reg(chan, "EPOCH")
+            applied = await drv.chan_reg(chan, "APPLIED_EPOCH")
+            epochs[chan] = epoch
+            updates[chan].add(applied)
+            if epoch < allowed[chan] + 2:
+                continue
+            worst[chan] = max(worst[chan], epoch - applied)
+            if epoch - applied > allowed[chan]:
+                if not late[chan]:
+                    bench.log.error("ch%d: EPOCH %d and APPLIED_EPOCH %d in cycle %d", chan, epoch, applied,
+                                    bench.now())
+                late[chan].append((bench.now(), epoch, applied))
+
+    problems = []
+    for chan, period in periods.items():
+        bench.log.info("ch%d: epoch %d (%d cycles each), %d applied epochs seen, up to %d epochs behind, "
+                       "limit %d", chan, epochs[chan], period, len(updates[chan] - {0}), worst[chan],
+                       allowed[chan])
+        if late[chan]:
+            cycle, epoch, applied = late[chan][0]
+            problems.append(f"ch{chan}: EPOCH {epoch} and APPLIED_EPOCH {applied} in cycle {cycle}, more "
+                            f"than {allowed[chan]} epochs behind ({len(late[chan])} such reads)")
+        # the channel itself must keep dumping
+        expected = (until - bench.first_strobe) // period
+        if epochs[chan] < expected - 1:
+            problems.append(f"ch{chan}: EPOCH {epochs[chan]} at the end, expected about {expected}")
+    return problems
+
+
+async def run_loops(dut, seed, loop_cfgs, host_cfgs, epochs, bound, ring_size=1024):
+    """Play until the slowest loop channel has made the given epochs and check its updates."""
+    cycles = epochs * max(epoch_samples(cfg) for cfg in loop_cfgs.values()) * 9 + 200
+    bench = await start(dut, seed, loop_cfgs, host_cfgs, cycles, ring_size)
+    periods = {chan: epoch_samples(cfg) * bench.spacing for chan, cfg in loop_cfgs.items()}
+    problems = await watch_updates(bench, periods, bound, bench.first_strobe + cycles)
+    return bench, problems
+
+
+@cocotb.test()
+async def test_loops_one_fast_channel(dut):
+    """A loop channel with an epoch every 36 cycles and three slow loop channels all keep getting updates."""
+    loop_cfgs = {0: short_ca(1, 0, 2, 0x8000_0000)}
+    for chan, band in ((9, 0), (18, 1), (27, 2)):
+        loop_cfgs[chan] = short_ca(2 + chan // 9, band, 100, 0x4000_0000)
+    bound = (len(loop_cfgs) + 1) * LOOP_WORK + SLACK
+    _, problems = await run_loops(dut, 71, loop_cfgs, {}, 8, bound)
+    check(problems, cocotb.log)
+
+
+@cocotb.test()
+async def test_loops_eight_short_epochs(dut):
+    """Eight loop channels, two per engine, each with an epoch every 288 cycles, all keep their updates."""
+    loop_cfgs = {}
+    for engine in range(4):
+        for slot in (0, 1):
+            chan = 9 * engine + slot
+            loop_cfgs[chan] = short_ca(1 + chan % 32, engine % 3, 8, 0x4000_0000)
+    bound = (len(loop_cfgs) + 1) * LOOP_WORK + SLACK
+    _, problems = await run_loops(dut, 72, loop_cfgs, {}, 60, bound)
+    check(problems, cocotb.log)
+
+
+@cocotb.test()
+async def test_loops_under_record_load(dut):
+    """Four loop channels keep one update per dump while three host channels keep the record port busy."""
+    loop_cfgs = {9 * engine: short_ca(1 + engine, engine % 3, 70, 0x4000_0000) for engine in range(4)}
+    # a record every 18 cycles from each, against one every eight cycles through the port
+    host_cfgs = {9 * engine + 1: short_ca(10 + engine, engine, 1, 0x8000_0000, rec_en=True) for engine in range(3)}
+    bound = (len(loop_cfgs) + 1) * (LOOP_WORK + RECORD_WAIT) + SLACK
+    bench, problems = await run_loops(dut, 73, loop_cfgs, host_cfgs, 8, bound, ring_size=4096)
+
+    # a full ring drops records without a read, which frees the port
+    written = await bench.drv.reg("RING_WR")
+    dropped = await bench.drv.reg("DROP_DUMP")
+    bench.log.info("%d dump records written, %d dropped", written, dropped)
+    if dropped:
+        problems.append(f"{dropped} dump records dropped, the ring must take the whole load")
+    check(problems, cocotb.log)
