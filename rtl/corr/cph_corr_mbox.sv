@@ -67,6 +67,8 @@ module cph_corr_mbox
   logic                        wr_claimed;
   logic                        wr_taken;
   logic                        wr_lost;
+  logic                        loop_taken;
+  logic                        wr_queued;
   row_t                        wr_row;
   entry_t                      wr_entry;
 
@@ -78,6 +80,11 @@ module cph_corr_mbox
   assign wr_taken    = rec_take_i && rec_slot_i == wr_slot_i;
   assign wr_lost     = wr_valid_i && rec_q[wr_slot_i] && !wr_taken && !wr_claimed;
   assign wr_row      = wr_claimed ? spare_q : map_q[wr_slot_i];
+
+  // A channel waiting for the loops is queued once, and the loops read its newest dump. A take in
+  // the dump cycle gets the old entry, so the new dump queues the channel again.
+  assign loop_taken  = loop_take_i && loop_slot_i == wr_slot_i;
+  assign wr_queued   = wr_valid_i && wr_loop_i && (!loop_q[wr_slot_i] || loop_taken);
 
   always_comb begin
     wr_entry               = '0;
@@ -217,7 +224,7 @@ module cph_corr_mbox
       if (wr_lost) begin
         lost_q[wr_slot_i] <= lost_q[wr_slot_i] + 1'b1;
       end
-      loop_dump_valid_q <= wr_valid_i && wr_loop_i;
+      loop_dump_valid_q <= wr_queued;
       loop_dump_slot_q  <= wr_slot_i;
       dump_lost_q       <= wr_lost;
     end
@@ -248,6 +255,7 @@ module cph_corr_mbox
   `CPH_ASSERT(rec_set, wr_valid_i && !wr_claimed |=> rec_q[$past(wr_slot_i)] == $past(wr_rec_i))
   `CPH_ASSERT(loop_set, wr_valid_i |=> loop_q[$past(wr_slot_i)] == $past(wr_loop_i))
   `CPH_ASSERT(loop_event_flag, loop_dump_valid_o |-> loop_q[loop_dump_slot_o])
+  `CPH_ASSERT(loop_event_once, wr_valid_i && wr_loop_i && !wr_queued |-> loop_q[wr_slot_i])
   for (genvar s = 0; s < NumSlots; s++) begin : g_row_check
     `CPH_ASSERT(spare_unmapped, map_q[s] != spare_q)
   end
@@ -258,5 +266,6 @@ module cph_corr_mbox
   `CPH_COVER(dump_record_lost, wr_lost)
   `CPH_COVER(dump_during_read, wr_valid_i && wr_claimed && !wr_taken)
   `CPH_COVER(readers_same_slot, claim_start && loop_take_i && loop_slot_i == rec_slot_i)
+  `CPH_COVER(loop_dump_skipped, wr_valid_i && wr_loop_i && !wr_queued)
 
 endmodule

@@ -11,6 +11,7 @@ module cph_loop_cn0
     input  logic        [ 2:0] block_shift_i,
     input  coh_e               coh_target_i,
     input  logic               restart_i,
+    input  logic               first_long_i,
     input  logic        [ 7:0] lock_threshold_i,
     input  logic        [ 7:0] interval_i,
     input  logic        [15:0] prompt_abs_i,
@@ -161,28 +162,17 @@ module cph_loop_cn0
   end
 
   // A dump enters the block only if it spans the length in effect. The first dump at the long
-  // length spans less when the change lands between two L-epoch boundaries.
+  // length spans less when the change lands between two L-epoch boundaries. Any other dump spans
+  // the length in effect, also when the dump before it was skipped.
   logic [7:0] block_interval;
 
-  always_comb begin
-    unique case (coh_target_i)
-      Coh2: block_interval = 8'd2;
-      Coh4: block_interval = 8'd4;
-      Coh5: block_interval = 8'd5;
-      Coh10: block_interval = 8'd10;
-      Coh20: block_interval = 8'd20;
-      default: block_interval = 8'd1;
-    endcase
-    if (!state_i.long_sums) begin
-      block_interval = 8'd1;
-    end
-  end
+  assign block_interval = state_i.long_sums ? coh_epochs(coh_target_i) : 8'd1;
 
-  assign block_take_o = (interval_i == block_interval);
+  assign block_take_o   = !first_long_i || (interval_i == block_interval);
 
   logic signed [31:0] cn0_db;
 
-  assign cn0_db      = db_q + $signed({16'd0, db_offset(interval_i)});
+  assign cn0_db      = db_q + $signed({16'd0, db_offset(block_interval)});
   assign db_skip_o   = (signal_power_q == '0) || (noise_power_q <= 0);
   // ratio rounded once to the 8.8 of the dB multiply
   assign log_diff    = $signed({1'b0, log_signal_q}) - $signed({1'b0, log_noise_q});

@@ -75,6 +75,7 @@ module cph_loop_core
   logic [31:0] late_power_q;
   logic [7:0] interval_q;
   logic rescale_q;
+  logic skipped_q;
   logic costas_q;
   logic [15:0] angle_q;
   logic [17:0] magnitude_q;
@@ -175,9 +176,11 @@ module cph_loop_core
   );
 
   logic [7:0] interval;
+  logic [7:0] length_in_effect;
   logic restart_block;
 
   assign interval = epoch_i[7:0] - state_i.last_epoch;
+  assign length_in_effect = state_i.long_sums ? coh_epochs(coh_target) : 8'd1;
   assign restart_block = rescale_q && step == CoreSquare && issue == 3'd0;
 
   // helpers
@@ -369,6 +372,7 @@ module cph_loop_core
       .block_shift_i(block_shift),
       .coh_target_i(coh_target),
       .restart_i(restart_block),
+      .first_long_i(rescale_q),
       .lock_threshold_i(lock_threshold),
       .interval_i(interval_q),
       .prompt_abs_i(prompt_i_abs),
@@ -469,7 +473,10 @@ module cph_loop_core
         prompt_q_q <= scaled_q;
         st_q <= state_i;
         interval_q <= interval;
-        rescale_q <= !seed && state_i.long_posted && !state_i.long_sums && interval > 8'd1;
+        rescale_q <= !seed && state_i.long_posted && !state_i.long_sums && coh_target != Coh1 &&
+            interval > 8'd1;
+        skipped_q <= !(state_i.long_posted && !state_i.long_sums && coh_target != Coh1) &&
+            interval != length_in_effect;
         costas_q <= (sig == SigCa) || (sig == SigL5 && sync_enable && !(state_i.sec_sync &&
             state_i.sec_known && !state_i.posted_sec));
       end
@@ -530,7 +537,8 @@ module cph_loop_core
 
       CoreFll: begin
         if (cordic_done_q) begin
-          if (!st_q.have_prev) begin
+          // the angle step over a skipped dump spans more than one update
+          if (!st_q.have_prev || skipped_q) begin
             freq_err_q <= '0;
           end else if (costas_q) begin
             logic signed [15:0] turn;

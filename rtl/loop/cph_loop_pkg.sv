@@ -68,6 +68,18 @@ package cph_loop_pkg;
 
   typedef logic signed [ErrWidth-1:0] err_t;
 
+  // coherent length in epochs
+  function automatic logic [7:0] coh_epochs(coh_e coh);
+    unique case (coh)
+      Coh2: return 8'd2;
+      Coh4: return 8'd4;
+      Coh5: return 8'd5;
+      Coh10: return 8'd10;
+      Coh20: return 8'd20;
+      default: return 8'd1;
+    endcase
+  endfunction
+
   // value times the coherent length, by shifts and adds, five bits wider than a 32-bit operand
   function automatic logic [36:0] times_length(logic [36:0] value, coh_e coh);
     unique case (coh)

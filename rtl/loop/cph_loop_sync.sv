@@ -34,6 +34,18 @@ module cph_loop_sync
     return (value >= 6'(SecPeriod)) ? sec_t'(value - 6'(SecPeriod)) : sec_t'(value);
   endfunction
 
+  // epochs modulo 20
+  function automatic sec_t mod20(logic [7:0] value);
+    logic [7:0] rest;
+    rest = value;
+    for (int k = 3; k >= 0; k--) begin
+      if (rest >= 8'(SecPeriod << k)) begin
+        rest = rest - 8'(SecPeriod << k);
+      end
+    end
+    return sec_t'(rest);
+  endfunction
+
   // index one epoch after base, then moved on by step (at most 20)
   function automatic sec_t sec_after(sec_t base, logic [5:0] step);
     return wrap20(6'(wrap20(6'(base) + 6'd1)) + step);
@@ -79,14 +91,28 @@ module cph_loop_sync
   assign nh_sync_mode  = (sig_i == SigL5) && sync_enable_i;
   assign applied_loop  = applied_i && from_loop_i;
 
+  sec_t steps;
+  logic [4:0] next_length;
+  sec_t edge_phase;
   logic [4:0] bin_count;
   nh_match_t match;
   logic period_end;
   logic lock_settled;
 
+  // A skipped dump leaves an interval of several lengths, so the epoch count and the secondary
+  // index move on by the whole interval.
+  assign steps = mod20(interval_i);
+
   // the epoch count passes a multiple of 20 within this dump's interval
-  assign period_end = (6'(state_i.bin) + 6'(interval_i) >= 6'(SecPeriod)) || (interval_i > 8'(SecPeriod));
+  assign period_end = (6'(state_i.bin) + 6'(steps) >= 6'(SecPeriod)) || (interval_i >= 8'(SecPeriod));
   assign lock_settled = state_i.phase_lock && (state_i.lock_age >= LockAgeWidth'(LockSettle));
+
+  // The C/A phase puts index 0 on the bit edges from the next dump epoch on. A phase posted again
+  // after a skipped dump lost its applied flag may already land at the long length.
+  assign next_length = state_i.long_sums ? 5'(coh_epochs(coh_target_i)) : 5'd1;
+  assign edge_phase = wrap20(
+      6'(wrap20(6'(state_i.bin) + 6'(next_length))) + 6'(SecPeriod) - 6'(state_i.bit_phase)
+  );
 
   assign bin_count = 5'(state_i.hist[state_i.bin]) + 5'd1;
   assign match = nh_search(state_i.window);
@@ -139,8 +165,7 @@ module cph_loop_sync
 
       // secondary index, bit and secondary sync
       CoreSyncUpdate: begin
-        state_o.bin = (interval_i > 8'(SecPeriod)) ? state_i.bin :
-            wrap20(6'(state_i.bin) + 6'(interval_i));
+        state_o.bin = wrap20(6'(state_i.bin) + 6'(steps));
         if (!state_i.phase_lock) begin
           state_o.lock_age = '0;
         end else if (period_end && state_i.lock_age != '1) begin
@@ -154,17 +179,15 @@ module cph_loop_sync
         end else if (applied_i && !from_loop_i) begin
           state_o.sec_known = 1'b0;
         end else begin
-          state_o.sec_index = wrap20(6'(state_i.sec_index) + 6'(interval_i));
-          state_o.sec_known = state_i.sec_known && (interval_i <= 8'(SecPeriod));
+          state_o.sec_index = wrap20(6'(state_i.sec_index) + 6'(steps));
         end
         if (state_i.posted_sec && !applied_loop && state_i.sec_sync) begin
           state_o.sec_sync = 1'b0;
         end
 
-        if (bit_sync_mode && !state_i.bit_sync && state_i.have_prev) begin
-          if (interval_i != 8'd1) begin
-            state_o.hist = '0;
-          end else if (sign_i != state_i.prev_sign) begin
+        // only a dump one epoch after the last counts, and a skipped dump keeps the histogram
+        if (bit_sync_mode && !state_i.bit_sync && state_i.have_prev && interval_i == 8'd1) begin
+          if (sign_i != state_i.prev_sign) begin
             if (bin_count >= 5'(BitSyncCount) && others_low(state_i.hist, state_i.bin)) begin
               state_o.bit_sync  = 1'b1;
               state_o.bit_phase = state_i.bin;
@@ -213,11 +236,11 @@ module cph_loop_sync
         if (bit_sync_mode && state_i.bit_sync && !state_i.posted_sec && !state_i.sec_known &&
             state_i.phase_lock) begin
           state_o.posted_sec = 1'b1;
-          state_o.posted_phase = sec_after(state_i.bin, 6'(SecPeriod) - 6'(state_i.bit_phase));
+          state_o.posted_phase = edge_phase;
           state_o.long_posted = 1'b1;
           lengthen_d = !state_i.long_posted;
           sec_valid_d = 1'b1;
-          sec_phase_d = sec_after(state_i.bin, 6'(SecPeriod) - 6'(state_i.bit_phase));
+          sec_phase_d = edge_phase;
           coh_valid_d = 1'b1;
           coh_d = coh_target_i;
         end

@@ -6,8 +6,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from corr_model import (CHAN_CMD, FLAGS, LOOP_POST, MASK32, MASK64, MBOX_ENTRY_WIDTH, NUM_SLOTS,
-                        OP_CLOSE, OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN, OP_STEER, SIG_CA, SIG_L2C,
-                        SIG_L5, SNAP_WR, STATUS, CorrModel, Event, Struct, Update, unpack_entry)
+                        OP_CLOSE, OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN, OP_STEER, PIPE_COMMIT, SIG_CA,
+                        SIG_L2C, SIG_L5, SNAP_WR, STATUS, CorrModel, Event, Struct, Update,
+                        unpack_entry)
 
 NUM_ENGINES = 2
 CHANS = NUM_ENGINES * NUM_SLOTS
@@ -88,6 +89,8 @@ class Scenario:
         self.tics = [tic_period and n % tic_period == tic_period // 2 for n in range(samples)]
         self.events = []
         self.manual = set(manual)
+        # windows of cycles, per channel, in which the loop reader takes nothing of that channel
+        self.loop_hold = {}
         self.last_cycle = cycle + 20
 
     def model(self):
@@ -120,6 +123,9 @@ async def run_dut(dut, scenario):
     seen = dict(rec={c: [] for c in range(CHANS)}, loop={c: [] for c in range(CHANS)},
                 snaps=[], takes=[], loop_events=0, lost_pulses=0, modes=[], both=0, during=[])
     seen["written"] = {c: [] for c in range(CHANS)}
+    seen["written_cycles"] = {c: [] for c in range(CHANS)}
+    seen["loop_takes"] = {c: [] for c in range(CHANS)}
+    seen["loop_event_cycles"] = {c: [] for c in range(CHANS)}
     rec_next = None
     loop_next = None
     loop_fetch = None
@@ -135,6 +141,9 @@ async def run_dut(dut, scenario):
 
     def manual_soon(first, last):
         return any(first <= c <= last for c in manual_cycles)
+
+    def loop_held(chan, cycle):
+        return any(first <= cycle <= last for first, last in scenario.loop_hold.get(chan, ()))
 
     for cycle in range(scenario.last_cycle + 1):
         n = strobe_at.get(cycle)
@@ -191,6 +200,8 @@ async def run_dut(dut, scenario):
         if loop_fetch is not None:
             seen["loop"][loop_fetch].append(unpack_loop(int(dut.loop_entry_o.value)))
         loop_fetch = loop_next if loop_next is not None and int(dut.loop_taken_o.value) else None
+        if loop_fetch is not None:
+            seen["loop_takes"][loop_fetch].append(cycle)
         if loop_fetch is not None and loop_fetch == rec_take and int(dut.rec_read_o.value):
             seen["both"] += 1
         wr_valid = int(dut.wr_valid_o.value)
@@ -200,6 +211,7 @@ async def run_dut(dut, scenario):
                 word = (int(dut.wr_entry_o.value) >> (engine * entry_width)) & ((1 << entry_width) - 1)
                 entry = unpack_entry(word)
                 seen["written"][engine * NUM_SLOTS + slot].append(entry)
+                seen["written_cycles"][engine * NUM_SLOTS + slot].append(cycle)
                 if engine * NUM_SLOTS + slot == read_chan and read_end - REC_BEATS < cycle <= read_end:
                     seen["during"].append((cycle, read_chan, entry[0]["flags"]["lost"]))
         snaps = int(dut.snap_o.value)
@@ -208,6 +220,11 @@ async def run_dut(dut, scenario):
             if snap["valid"]:
                 seen["snaps"].append((cycle, engine * NUM_SLOTS + snap["slot"], snap["snap"]))
         seen["loop_events"] += bin(int(dut.loop_dump_valid_o.value)).count("1")
+        loop_valid = int(dut.loop_dump_valid_o.value)
+        for engine in range(NUM_ENGINES):
+            if (loop_valid >> engine) & 1:
+                slot = (int(dut.loop_dump_slot_o.value) >> (4 * engine)) & 0xF
+                seen["loop_event_cycles"][engine * NUM_SLOTS + slot].append(cycle)
         seen["lost_pulses"] += int(dut.dump_lost_o.value)
         seen["modes"].append(int(dut.loop_mode_o.value))
 
@@ -223,7 +240,7 @@ async def run_dut(dut, scenario):
         taken = loop_next if loop_fetch is not None else None
         loop_next = None
         for chan in range(CHANS):
-            if (pending >> chan) & 1 and chan != taken:
+            if (pending >> chan) & 1 and chan != taken and not loop_held(chan, cycle + 1):
                 loop_next = chan
                 break
         await RisingEdge(dut.clk_i)
@@ -261,6 +278,27 @@ RECORD_KEYS = ("epoch", "rx_time")
 LOOP_KEYS = ("epoch", "carr_fcw_next", "code_fcw_next", "gen")
 
 
+def expect_loop_queue(chan, dumps, written_cycles, takes):
+    """Loop events and loop reads of one channel. A dump queues the channel only when no loop
+    dump of it waits untaken, or when the take lands in the dump cycle and gets the older entry.
+    A take reads the newest dump written before it."""
+    moments = [(cycle, 1, dump) for cycle, dump in zip(written_cycles, dumps)]
+    moments += [(cycle, 0, None) for cycle in takes]
+    waiting = False
+    newest = None
+    events, reads = [], []
+    for cycle, kind, dump in sorted(moments, key=lambda m: (m[0], m[1])):
+        if kind == 0:
+            reads.append(newest)
+            waiting = False
+        else:
+            if dump["loop_flag"] and not waiting:
+                events.append(cycle + 1)
+            waiting = bool(dump["loop_flag"])
+            newest = dump
+    return events, reads
+
+
 def loop_as_entry(got):
     """A loop read in the shape of a mailbox entry: its two flags and the header fields it has."""
     hdr, sums = got
@@ -291,11 +329,21 @@ async def check(dut, scenario, model, seen):
         for got_entry, want_entry in zip(got, want):
             expect_dump(dut._log, chan, got_entry, want_entry, keys=RECORD_KEYS)
         total += len(got)
-        want_loop = [d for d in model.dumps[chan] if d["loop_flag"]]
-        assert len(seen["loop"][chan]) == len(want_loop), f"chan {chan}: loop entries"
-        for got_entry, want_entry in zip(seen["loop"][chan], want_loop):
+        events, reads = expect_loop_queue(chan, model.dumps[chan], seen["written_cycles"][chan],
+                                          seen["loop_takes"][chan])
+        assert seen["loop_event_cycles"][chan] == events, \
+            f"chan {chan}: loop events in cycles {seen['loop_event_cycles'][chan]}, expected {events}"
+        assert len(seen["loop"][chan]) == len(reads), f"chan {chan}: loop entries"
+        for got_entry, want_entry in zip(seen["loop"][chan], reads):
+            assert want_entry is not None, f"chan {chan}: loop take with no dump written"
             expect_loop(dut._log, chan, got_entry, want_entry)
-    assert seen["loop_events"] == sum(d["loop_flag"] for c in model.dumps for d in model.dumps[c])
+        if not scenario.loop_hold:
+            want_loop = [d for d in model.dumps[chan] if d["loop_flag"]]
+            assert len(seen["loop"][chan]) == len(want_loop), f"chan {chan}: loop entries"
+            for got_entry, want_entry in zip(seen["loop"][chan], want_loop):
+                expect_loop(dut._log, chan, got_entry, want_entry)
+    if not scenario.loop_hold:
+        assert seen["loop_events"] == sum(d["loop_flag"] for c in model.dumps for d in model.dumps[c])
 
     want_snaps = sorted((cycle + 7, chan, snap) for cycle, chan, snap in model.snaps)
     got_snaps = sorted(seen["snaps"], key=lambda s: (s[0], s[1]))
@@ -517,6 +565,46 @@ async def test_two_readers(dut):
     assert not any(lost for _, _, lost in during), "a record read during a dump counted as lost"
     assert sc.seen["both"] > 0, "no record and loop read of one entry in one cycle"
     dut._log.info("%d dumps during a read, %d same-cycle reads", len(during), sc.seen["both"])
+
+
+@cocotb.test()
+async def test_loop_dump_skipped(dut):
+    """Loop channels that dump again before the loops take them are queued once and read newest."""
+    held = {2, 7, 9, 14}
+    sc = Scenario(seed=113, samples=2400)
+    rng = sc.rng
+    for chan in range(CHANS):
+        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
+        sc.events.append(Event(40 + chan, "cmd", chan, OP_LOOPS_ON))
+    probe = sc.model()
+
+    # Each held channel dumps four times in its first window, which ends between two dumps, and
+    # its second window ends in the cycle before a dump is written, so the take meets that dump.
+    write_cycles = {}
+    for chan in sorted(held):
+        cycles = [d["cycle"] + PIPE_COMMIT for d in probe.dumps[chan]]
+        write_cycles[chan] = cycles
+        sc.loop_hold[chan] = [(cycles[3] + 60, cycles[7] + 60), (cycles[10] + 60, cycles[13] - 1)]
+    model = await play(dut, sc)
+
+    seen = sc.seen
+    for chan in sorted(held):
+        cycles = seen["written_cycles"][chan]
+        assert cycles == write_cycles[chan][:len(cycles)], f"chan {chan}: dump cycles moved"
+        for first, last in sc.loop_hold[chan]:
+            inside = [c for c in seen["loop_event_cycles"][chan] if first < c <= last + 1]
+            assert len(inside) <= 1, f"chan {chan}: {len(inside)} loop events while held"
+        # Three dumps are skipped in the first window, and one or two in the second, as a record
+        # read or another channel can hold the take past the dump cycle.
+        met = any(c in cycles for c in seen["loop_takes"][chan])
+        loop_dumps = sum(d["loop_flag"] for d in model.dumps[chan])
+        skipped = loop_dumps - len(seen["loop_event_cycles"][chan])
+        want = 4 if met else 5
+        assert skipped == want, f"chan {chan}: {skipped} dumps skipped by the loops, expected {want}"
+    races = sum(c in seen["written_cycles"][chan] for chan in held for c in seen["loop_takes"][chan])
+    assert races > 0, "no loop take in the cycle of a dump of the held channel"
+    dut._log.info("%d loop events, %d takes in a dump cycle", seen["loop_events"], races)
+    assert model.dumps
 
 
 @cocotb.test()

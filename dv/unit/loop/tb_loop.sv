@@ -54,6 +54,8 @@ module tb_loop;
   int data_seed;
   int stress_ch;
   int stress_period;
+  int skip_period;
+  int skip_long;
   int idle_limit;
   logic py_cfg_valid;
   chan_t py_cfg_chan;
@@ -76,6 +78,7 @@ module tb_loop;
   int sec_aligned;
   int port_waits;
   int stalled_epoch;
+  int skipped;
   int j_of[NumChannels];
   int t_of[NumChannels];
   coh_e coh_now[NumChannels];
@@ -160,6 +163,7 @@ module tb_loop;
   logic [NumChannels-1:0] posted_now;
   logic [NumChannels-1:0] dumped;
   logic [NumChannels-1:0] seeding;
+  logic [NumChannels-1:0] skip_now;
   real phase_err[NumChannels];
   real code_err[NumChannels];
   real freq_true[NumChannels];
@@ -507,7 +511,9 @@ module tb_loop;
     hook_seed_ok = 0;
     port_waits = 0;
     stalled_epoch = 0;
+    skipped = 0;
     dumped = '0;
+    skip_now = '0;
     seeding = '0;
     rate_true = real'(dopp_rate_mhz) / 1000.0;
     random_state = data_seed;
@@ -569,6 +575,12 @@ module tb_loop;
         index = j_of[ch];
         dumped[ch] = (j_of[ch] % length == 0);
         seeding[ch] = dumped[ch] && dut.seed_q[ch];
+
+        // A skipped dump raises no event and is overwritten by the next one before the loop takes
+        // it, as in a mailbox whose channel still waits for the loops.
+        skip_now[ch] = skip_period > 0 && loop_mode[ch] && dumped[ch] && !dut.seed_q[ch] &&
+            (k + 3 * ch) % skip_period == 0 && (skip_long == 0 || length > 1);
+        if (skip_now[ch]) skipped++;
         applied_coh = -1;
         applied_sec = -1;
         if (dumped[ch]) begin
@@ -630,9 +642,9 @@ module tb_loop;
         for (int e = 0; e < NumEngines; e++) begin
           int ch;
           ch = e * NumSlots + s;
-          dump_valid[e] = loop_mode[ch] && dumped[ch];
+          dump_valid[e] = loop_mode[ch] && dumped[ch] && !skip_now[ch];
           dump_slot[e] = slot_t'(s);
-          if (loop_mode[ch] && dumped[ch]) begin
+          if (loop_mode[ch] && dumped[ch] && !skip_now[ch]) begin
             mbox_flag[ch] = 1'b1;
             expected++;
           end
@@ -652,7 +664,7 @@ module tb_loop;
 
       for (int ch = 0; ch < channels; ch++) begin
         if (mbox_flag[ch]) missing_posts++;
-        if (loop_mode[ch] && dumped[ch] && !posted_now[ch] &&
+        if (loop_mode[ch] && dumped[ch] && !skip_now[ch] && !posted_now[ch] &&
             !(k == hook_epoch && ch == hook_ch)) begin
           missing_posts++;
         end

@@ -109,7 +109,7 @@ def settings(dut, data_seed, **kw):
                     l5_data_on=0, nh_on=0, nh_base=0, bit_base=0, steer_on=0,
                     steer_carr_delta=0, steer_code_delta=0, hook_kind=0, hook_ch=0, hook_epoch=0,
                     hook_delay=0, hook_steer_delta=0, record_on=0, stress_ch=-1, stress_period=1,
-                    idle_limit=IDLE_CYCLES)
+                    skip_period=0, skip_long=0, idle_limit=IDLE_CYCLES)
     defaults.update(kw)
     for name, value in defaults.items():
         getattr(dut, name).value = value
@@ -685,6 +685,91 @@ async def test_coherent_l5_10ms(dut):
 async def test_coherent_l5_20ms(dut):
     """L5 NH20 sync, then 20 ms dumps on the NH20 periods."""
     await coherent_case(dut, lc.SIG_L5, 20, channels=8, epochs=5700, seed=830)
+
+
+async def skipped_case(dut, skip_period, skip_long, seed):
+    """C/A bit sync, then 20 ms dumps, with dumps that the loops skip. The skips hit the dumps
+    whose epoch plus three times the channel is a multiple of skip_period, only those at 20 ms
+    when skip_long is set."""
+    channels = 12
+    epochs = 2600
+    coh_ms = 20
+    bit_base = 5
+    coh_code = lc.COH_CODES[coh_ms]
+    log = dut._log
+
+    await reset(dut)
+    write_noise(seed, epochs, channels=channels)
+    settings(dut, seed, epochs=epochs, channels=channels, sig_mode=lc.SIG_CA,
+             amplitude_milli=int(amplitude(COHERENT_CN0) * 1000), data_on=1, bit_base=bit_base,
+             record_on=1, skip_period=skip_period, skip_long=skip_long)
+    await load_noise(dut)
+    await loops_on(dut, lc.SIG_CA, channels=range(channels), pll_bn=10.0, fll_bn=5.0, dll_bn=2.5,
+                   coh_ms=coh_ms, sync=True, block_shift=5)
+    await run(dut)
+    ok = check_harness(dut, log)
+    records = rec.read_records(RESULT_FILE, epochs, channels)
+
+    problems = []
+    long_skips = 0
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        truth = (ch + bit_base) % 20
+        if not status["bit_sync"] or status["bit_phase"] != truth:
+            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
+                            f"true {truth}")
+        changed = np.flatnonzero(rows[:, rec.APPLIED_COH] == coh_code)
+        if not changed.size:
+            problems.append(f"ch {ch}: length never changed, status {status['raw']:#x}")
+            continue
+        change = changed[0]
+        dumps = np.flatnonzero(rows[:, rec.DUMP] == 1)
+        after = dumps[dumps > change]
+        epochs_after = after + 1
+        if not np.all((epochs_after - truth) % coh_ms == 0) or np.any(np.diff(epochs_after) != coh_ms):
+            problems.append(f"ch {ch}: dumps after epoch {change + 1} at {epochs_after[:6]}...")
+        skips = [k for k in epochs_after if (k + 3 * ch) % skip_period == 0]
+        long_skips += len(skips)
+        if len(after) < 40:
+            problems.append(f"ch {ch}: only {len(after)} dumps at {coh_ms} ms")
+        ends = np.concatenate(([change + 1], epochs_after))
+        phase = rec.interval_means(rows[:, rec.PHASE], ends)
+        delay = rec.interval_means(rows[:, rec.DELAY], ends)
+        slipped = rec.slips(phase)
+        if slipped or not status["phase_lock"] or not status["code_lock"]:
+            problems.append(f"ch {ch}: {slipped} slips, phase lock {status['phase_lock']}, "
+                            f"code lock {status['code_lock']}")
+        if np.max(np.abs(delay)) >= CODE_LOCK:
+            problems.append(f"ch {ch}: code error {np.max(np.abs(delay)):.3f} chip")
+        if status["cn0"] == 0:
+            problems.append(f"ch {ch}: no C/N0 block at {coh_ms} ms")
+        if int(dut.coh_now[ch].value) != coh_code:
+            problems.append(f"ch {ch}: length code {int(dut.coh_now[ch].value)} in effect")
+    skipped = int(dut.skipped.value)
+    cn0 = np.mean([status_fields(dut, ch)["cn0"] for ch in range(channels)])
+    log.info(f"skipped dumps: {skipped} in all, {long_skips} at {coh_ms} ms, C/N0 {cn0:.2f} dB-Hz")
+    # one or two blocks of 32 dumps a channel, which read about 1 dB low without skips as well
+    if abs(cn0 - COHERENT_CN0) > 1.5:
+        problems.append(f"mean C/N0 {cn0:.2f} dB-Hz")
+    if long_skips < channels:
+        problems.append(f"only {long_skips} dumps skipped at {coh_ms} ms")
+    for problem in problems:
+        log.error(problem)
+    assert ok and not problems
+
+
+@cocotb.test()
+async def test_skipped_dumps(dut):
+    """Skipped dumps at 1 ms and at 20 ms keep the bit sync, the epoch count modulo 20, the dump
+    alignment and the C/N0 blocks."""
+    await skipped_case(dut, 23, 0, 850)
+
+
+@cocotb.test()
+async def test_skipped_long_dumps(dut):
+    """Every third dump at 20 ms skipped, which leaves intervals of 40 epochs."""
+    await skipped_case(dut, 3, 1, 860)
 
 
 @cocotb.test()
