@@ -65,11 +65,12 @@ Dump processing
 ---------------
 
 Dump events enter a FIFO of channel numbers in arrival order. Events of several engines in one cycle
-are queued in engine order. The FIFO holds one more entry than there are channels and cannot
-overflow, because a slot dumps at most once per code period. It is built from register files
-interleaved by position, as many as there are engines rounded up to a power of two, so the events
-of one cycle always land in different files. The entry that will be at the head in the next cycle
-is read one cycle ahead, and a write of that entry in the same cycle is forwarded.
+are queued in engine order. A loop channel that dumps again before the loops took its previous dump
+is not queued again and gets one update, from the newer dump, and the loops take one dump per 102
+cycles. The FIFO is built from register files interleaved by position, as many as there are engines
+rounded up to a power of two, so the events of one cycle always land in different files. The entry
+that will be at the head in the next cycle is read one cycle ahead, and a write of that entry in the
+same cycle is forwarded.
 
 For each queued channel the control reads the configuration from the RAM and the mailbox entry in
 one cycle in which the mailbox port is free, and in the following cycle captures the three tracked
