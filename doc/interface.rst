@@ -1020,7 +1020,8 @@ The mailbox
 ~~~~~~~~~~~
 
 Each channel has one mailbox entry. A dump writes the entry and sets its record flag when record
-enable is set, and its loop flag when the channel is in loop mode. The entries of an engine are held
+enable is set, and its loop flag when the channel was in loop mode at the first stage of the dump's
+visit. The entry carries the generation seen at that stage. The entries of an engine are held
 in a register file with one write port, one read port and ten rows, one for each slot and a spare.
 An entry holds what its two readers need: the epoch count, the flags, the receiver time, the FCWs in
 effect from the epoch sample, the generation and the six sums.

@@ -4,7 +4,7 @@ Hardware tracking loops
 ``cph_loop`` closes the carrier and code loops of every channel in loop mode. It takes one dump at
 a time from the correlator mailboxes, runs the discriminators, the loop filters, the C/N0 and lock
 estimators and the bit and secondary-code synchronization on one sequential datapath, and posts one
-update per dump. The update lands at the channel's next dump epoch, so the loops see exactly one
+update for every dump that it takes. The update lands at the channel's next dump epoch, so the loops see exactly one
 epoch of transport delay, which the coefficient mapping below includes.
 
 The datapath contains one 16 x 16 multiplier (two pipeline stages, rounded right shift of the
@@ -67,7 +67,8 @@ Dump processing
 Dump events enter a FIFO of channel numbers in arrival order. Events of several engines in one cycle
 are queued in engine order. A loop channel that dumps again before the loops took its previous dump
 is not queued again and gets one update, from the newer dump, and the loops take one dump per 102
-cycles. The FIFO is built from register files interleaved by position, as many as there are engines
+cycles. After such a skipped dump the epoch count modulo 20 and the secondary index move on by the
+whole interval, the FLL error of the newer dump is zero, and the dump still enters the C/N0 block. The FIFO is built from register files interleaved by position, as many as there are engines
 rounded up to a power of two, so the events of one cycle always land in different files. The entry
 that will be at the head in the next cycle is read one cycle ahead, and a write of that entry in the
 same cycle is forwarded.
@@ -457,11 +458,12 @@ when known, the secondary index of each dump epoch. The index becomes known when
 a loop update with a secondary phase was applied at its epoch, and advances with the epoch count
 after that.
 
-C/A bit sync counts sign changes of the prompt I between successive 1 ms dumps in 20 bins, one per
-epoch count modulo 20. When a bin reaches 16 and no other bin exceeds 8, that bin is the bit phase,
+C/A bit sync counts sign changes of the prompt I between 1 ms dumps one epoch apart in 20 bins, one
+per epoch count modulo 20. A skipped dump leaves the bins as they are. When a bin reaches 16 and no other bin exceeds 8, that bin is the bit phase,
 reported in ``bit_phase`` as the epoch count modulo 20 of the bit edges. When a bin reaches 16 with
 another bin above 8, the histogram is cleared. After sync the loops post a secondary phase that puts
-index 0 on the bit edges, together with the coherent length from ``ctrl[7:5]``.
+index 0 on the bit edges from the next dump epoch on, together with the coherent length from
+``ctrl[7:5]``.
 
 L5 secondary sync writes, for each 1 ms dump with a known index j, the prompt sign XOR NH20 chip j
 into bit j of a 20-bit window. After 20 such dumps the window equals the NH20 code turned by the
@@ -535,6 +537,11 @@ with the default integrator shift of 10, 1 ms, d = 1 chip) and measures after th
 The PLL jitter is taken about each channel's mean, and the DLL jitter about the true delay, because a
 1 Hz loop wanders over a few hundred dumps. The limit is 15% of theory, with no cycle slip above
 35 dB-Hz.
+
+Two tests make the loops skip dumps. Twelve C/A channels at 40 dB-Hz reach bit sync and change to
+20 ms, with every 23rd dump skipped (``test_skipped_dumps``) or every third 20 ms dump skipped
+(``test_skipped_long_dumps``). Every channel must hold lock without a slip, reach the long length and
+report a C/N0 block, and the mean C/N0 must lie within 1.5 dB of the truth.
 
 .. list-table:: C/A, Costas on the data prompt
    :header-rows: 1

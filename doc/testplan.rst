@@ -142,8 +142,14 @@ Scenarios
      - ``corr::test_loop_posts``
      - ``loop_post_stale`` (``cph_corr_cmd``)
    * - LOOPS reaches the slot state during a dump or TIC visit, which keeps the loop mode and generation of its first stage
-     - ``corr::test_loops_near_visit``
+     - ``corr::test_loops_near_visit``, ``top::test_loops_around_tic_visit``, ``top::test_loops_around_dump_visit``
      - ``loops_during_visit`` (``cph_corr_engine``)
+   * - A loop channel dumps again before the loops took its previous dump, and gets one update from the newer dump
+     - ``corr::test_loop_dump_skipped``, ``loop::test_skipped_dumps``, ``loop::test_skipped_long_dumps``, ``top::test_loops_one_fast_channel``, ``top::test_loops_eight_short_epochs``
+     - ``loop_dump_skipped`` (``cph_corr_mbox``)
+   * - A loop read meets dump records read back to back and gets the mailbox port within eight cycles
+     - ``corr::test_loop_reads_under_record_load``, ``top::test_loops_under_record_load``
+     - ``record_held_for_loops`` (``cph_corr``)
    * - A dump whose generation changed during loop processing gives no post
      - ``loop::test_stale_generation``
      - ``LoopPostStale`` (``cph_loop``)
@@ -157,7 +163,7 @@ Scenarios
      - ``meas::pps_placement``, ``top::test_pps_offsets``
      - ``PpsPlaced`` (``cph_meas_sched``)
    * - A TIC command completes one to three cycles before a TIC strobe, and the old schedule keeps that TIC
-     - ``meas::tic_command_before_strobe``, ``meas::tic_schedule``, ``meas::pps_placement``
+     - ``meas::tic_command_before_strobe``, ``meas::tic_schedule``, ``meas::pps_placement``, ``top::test_tic_command_before_tic_sample``
      - ``OldScheduleTic`` (``cph_meas_sched``)
    * - A time-mark edge is captured with its sample and cycle
      - ``fe::time_mark_capture``, ``top::test_time_marks``

@@ -240,4 +240,6 @@ module cph_corr #(
   `CPH_ASSERT_KNOWN(cmd_valid_known, cmd_valid)
   `CPH_ASSERT_KNOWN(loop_post_known, loop_post_i.valid)
 
+  `CPH_COVER(record_held_for_loops, rec_hold_o && |rec_pending_o)
+
 endmodule
