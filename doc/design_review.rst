@@ -7,7 +7,8 @@ the plan and the requirements found the cases R1 to R5, and a review of the trac
 level, with their coherent lengths, found R6 to R9. A review of the record path against firmware that
 polls the ring found R10 to R12. Working through the mailbox in register files and the record path
 read by beat found R13 to R16, and a review of the loop arithmetic and estimators against
-floating-point models found R17 to R20. The last column names the test or run that
+floating-point models found R17 to R20. Tests at the ports with short codes, a steady record load and
+commands timed to the cycle around a visit found R21 to R24. The last column names the test or run that
 covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>``,
 ``dv/top`` (``top``) or ``dv/track`` (``track``).
 
@@ -190,6 +191,26 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - medium
      - The long length waits for phase lock, on L5 until the lock has held for 75 periods of 20 epochs, and the 1 ms dumps between its post and the first long dump leave the filters as they are.
      - ``loop::test_coherent_l5_10ms``, ``loop::test_coherent_l5_20ms`` (jitter from the first long dump)
+   * - R21
+     - A TIC command completing one to three cycles before the strobe of a TIC sample. The command held the TIC flag low for three cycles and re-armed the index, the next TIC time and the PPS phase at once, so that sample was decided by neither schedule, and its TIC, its set and its PPS edge were lost.
+     - high
+     - The compare, the armed flag and the index with the PPS phase change over when each first serves a strobe from the command cycle plus four on. Earlier strobes are decided and stepped by the old schedule.
+     - ``meas::tic_command_before_strobe``, ``top::test_tic_command_before_tic_sample``
+   * - R22
+     - A loop channel with an epoch every four samples, faster than the 102 cycles of loop work per dump. Every dump queued the channel again, so the loops' FIFO overflowed and the other loop channels got no update. A skipped dump then stepped the secondary index past 19.
+     - high
+     - A channel is queued only when its loop flag is clear, so it holds one FIFO entry and the loops take its newest dump. The epoch count modulo 20, the secondary index, bit sync, the C/N0 blocks and the long-length change stay correct across a skipped dump.
+     - ``corr::test_loop_dump_skipped``, ``loop::test_skipped_dumps``, ``loop::test_skipped_long_dumps``, ``top::test_loops_one_fast_channel``, ``top::test_loops_eight_short_epochs``
+   * - R23
+     - Dump records of three fast host channels read back to back. The record writer started its next read as soon as one ended, so the mailbox port was never free and the loop channels got no update, not even their seed.
+     - high
+     - While a loop flag is set, the record writer starts no dump record in a cycle in which the port is busy, so a loop read waits at most eight cycles.
+     - ``corr::test_loop_reads_under_record_load``, ``top::test_loops_under_record_load``, the ``loop_wait_bound`` assertion of ``cph_corr``
+   * - R24
+     - LOOPS completing up to six cycles after a slot's visit began. The engine read the loop mode and the generation at write-back, so the visit's dump, loop flag and TIC snapshot showed the state after a command that the visit had not seen.
+     - medium
+     - The visit carries the loop mode and the generation from its first stage.
+     - ``corr::test_loops_near_visit``, ``top::test_loops_around_tic_visit``, ``top::test_loops_around_dump_visit``
 
 Anti-jam front end
 ------------------
@@ -197,7 +218,8 @@ Anti-jam front end
 The plan of the anti-jam front end was reviewed in the same way before its design work, working
 ordinary operation, limits, errors, mode changes and the budgets. AJ6 and AJ7 came later, from the
 target runs of the model against the first design. AJ8 came from a model run after that, and AJ9 to
-AJ13 from the review of its fix (bounded episodes and the unit-gain hold). Test names follow the folders of
+AJ13 from the review of its fix (bounded episodes and the unit-gain hold). AJ14 came from a test at
+the ports after reset. Test names follow the folders of
 ``dv/aj``: ``aj-model`` (``dv/aj/model``), ``aj-top`` (``dv/aj/top``), ``aj-targets``
 (``dv/aj/targets``) and ``aj-system`` (``dv/aj/system``).
 
@@ -275,3 +297,8 @@ AJ13 from the review of its fix (bounded episodes and the unit-gain hold). Test 
      - low
      - ``D`` also holds in the frame after a blanker hit.
      - ``aj-top::test_dc_hold_after_a_hit_without_post``, ``aj-model::test_dc_holds_after_a_hit_without_post``
+   * - AJ14
+     - Full-scale samples 0 to 3 after reset with the reset values (``pre`` 8, ``post`` 40). The decision stage formed the blank flag and the count in frames whose decision sample was negative, so ``BLANKED`` read 52 instead of 44, and every later gain window ended 7 or 8 samples late.
+     - medium
+     - No blank flag and no count come from a decision sample below 0. The model had the same fault and was mended from the specification.
+     - ``aj-top::test_hits_in_the_first_samples``
