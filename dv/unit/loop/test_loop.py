@@ -512,6 +512,21 @@ L5_WIDE_DUMPS = 1000
 CODE_LOCK = 0.5
 
 
+def long_dump_errors(ch, rows, change, epochs_after, status, problems):
+    """Phase and code error of each long dump from the change on, with slips and lost lock noted."""
+    ends = np.concatenate(([change + 1], epochs_after))
+    phase = rec.interval_means(rows[:, rec.PHASE], ends)
+    delay = rec.interval_means(rows[:, rec.DELAY], ends)
+    slipped = rec.slips(phase)
+    if slipped or not status["phase_lock"] or not status["code_lock"]:
+        problems.append(f"ch {ch}: {slipped} slips, phase lock {status['phase_lock']}, "
+                        f"code lock {status['code_lock']}")
+    worst = int(np.argmax(np.abs(delay)))
+    if abs(delay[worst]) >= CODE_LOCK:
+        problems.append(f"ch {ch}: code error {delay[worst]:+.3f} chip at long dump {worst}")
+    return phase, delay
+
+
 async def coherent_case(dut, sig, coh_ms, channels, epochs, seed):
     """Sync at 1 ms, then the long length, at the bandwidth limits for that length. The long
     jitter is taken over every full-length dump from the first."""
@@ -573,16 +588,7 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed):
                             f"configured {coh_code}")
 
         # lock over the full-length dumps, the first one included
-        ends = np.concatenate(([change + 1], epochs_after))
-        phase = rec.interval_means(rows[:, rec.PHASE], ends)
-        delay = rec.interval_means(rows[:, rec.DELAY], ends)
-        slipped = rec.slips(phase)
-        if slipped or not status["phase_lock"] or not status["code_lock"]:
-            problems.append(f"ch {ch}: {slipped} slips, phase lock {status['phase_lock']}, "
-                            f"code lock {status['code_lock']}")
-        worst = int(np.argmax(np.abs(delay)))
-        if abs(delay[worst]) >= CODE_LOCK:
-            problems.append(f"ch {ch}: code error {delay[worst]:+.3f} chip at long dump {worst}")
+        phase, delay = long_dump_errors(ch, rows, change, epochs_after, status, problems)
         long_phase.append(phase - phase.mean())
         long_code.append(delay)
         first.append((np.max(np.abs(phase[:FIRST_DUMPS] - phase.mean())),
@@ -733,15 +739,7 @@ async def skipped_case(dut, skip_period, skip_long, seed):
         long_skips += len(skips)
         if len(after) < 40:
             problems.append(f"ch {ch}: only {len(after)} dumps at {coh_ms} ms")
-        ends = np.concatenate(([change + 1], epochs_after))
-        phase = rec.interval_means(rows[:, rec.PHASE], ends)
-        delay = rec.interval_means(rows[:, rec.DELAY], ends)
-        slipped = rec.slips(phase)
-        if slipped or not status["phase_lock"] or not status["code_lock"]:
-            problems.append(f"ch {ch}: {slipped} slips, phase lock {status['phase_lock']}, "
-                            f"code lock {status['code_lock']}")
-        if np.max(np.abs(delay)) >= CODE_LOCK:
-            problems.append(f"ch {ch}: code error {np.max(np.abs(delay)):.3f} chip")
+        long_dump_errors(ch, rows, change, epochs_after, status, problems)
         if status["cn0"] == 0:
             problems.append(f"ch {ch}: no C/N0 block at {coh_ms} ms")
         if int(dut.coh_now[ch].value) != coh_code:
