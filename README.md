@@ -80,7 +80,8 @@ with no glue, and it reuses only the engine's common wrappers.
 | `make coverage` | the test runs of `make test`, then line, branch and cover-point coverage merged from their databases |
 | `make synth` | full-size synthesis and timing on ASAP7 at 360 MHz, with cells and area per unit (not in CI) |
 | `make synth-aj` | synthesis and timing of the anti-jam block from `syn/config_aj.mk` (not in CI) |
-| `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators), `cph_corr` (one engine), `cph_loop`, `cph_meas` and `cph_host`, one unit at a time, through the OpenROAD flow (not in CI) |
+| `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators), `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` (one engine), one unit at a time, through the OpenROAD flow, then `make sta-top` (not in CI) |
+| `make sta-top` | the routed netlists and parasitics of the seven unit layouts joined under the top's own logic and timed at both corners (not in CI) |
 | `make gate` | the flow's netlist of the whole block at one engine and 32 correlators (`make synth-reduced`) in Icarus: a C/A channel to dump records, and the control outputs known after reset from X (not in CI) |
 | `make gate-rtl` | the same C/A dump test on the RTL of the reduced build in Icarus, with flops without reset and every unwritten RAM word unknown (not in CI) |
 
@@ -181,9 +182,19 @@ queue now in register files), and `cph_host` 12,548 cells and 1,733 µm² with 1
 2,311). `cph_meas` was 11,522 cells alone before the register bus added its register block.
 
 The layout takes units one at a time because the whole block does not fit one layout run: even at
-one engine and 32 correlators it is 165,154 cells (`make synth-reduced`, was 248,881). `make pnr` lays out every unit
-from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), with input and output delays of 30% of the
-period (maximum) and 2% (minimum) on every port, counted from the clock at one of the unit's own registers.
+one engine and 32 correlators it is 161,694 cells (`make synth-reduced`). `make pnr` lays out every unit
+from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), each at the parameters of its
+instance in a top of one engine and eight acquisition correlators. Every port but `time_mark_i` has
+input and output delays of 30% of the period (maximum) and 2% (minimum), counted from the clock at
+one of the unit's own registers. `time_mark_i` has a maximum delay of 30% and a minimum of 2% of the
+period to the first flop of its synchronizer. The 30% budgets of two units overlap on a path between
+them, so the unit layouts alone do not show that the block closes. `make sta-top` therefore joins
+the routed netlists and parasitics of the units under the top's own logic (synthesized with the
+units as black boxes) and times the joined netlist at both corners. It assumes a top-level clock
+tree that balances the units, modelled as a delay on each unit's clock input equal to the largest
+unit insertion delay less its own, and the wires between the units carry no parasitics. At the top
+`rst_ni` has a false path, because it only reaches the flops of the reset synchronizer, which
+resolve its release, and the top's own logic is synthesized but never placed or hold-repaired.
 
 ## Anti-jam front end: measured results
 
@@ -236,6 +247,11 @@ RTL runs in parallel).
 | The full-size synthesis figures come from the revision before the register bus and the loop's register files | `make synth` was run once in this revision, before those two changes were merged; the single-unit runs under the per-unit table measure them |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | Three planted faults are waived, one of the engine's 30 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
+| Loops: a channel that the loops skip often can still lose a post or its sync | the dump interval is 8 bits, so a gap of 256 or more epochs between processed dumps (epochs shorter than about two samples) aliases; under a sustained overload a post lands after the next dump epoch, so a posted secondary phase or long length can land one interval off, and a skipped 1 ms dump between the long-length post and the first long dump can be taken as the first long dump; an L5 channel whose dump with the NH20 phase is skipped loses sync and synchronizes again. The loop bench skips dumps only at 1 ms and 20 ms epochs (test_skipped_dumps, test_skipped_long_dumps) |
+| Loops: LOOPS off and on again while the channel's stale entry waits in the loops' dump FIFO can queue the channel twice | the channel then holds two FIFO places until the older one is taken, and the FIFO holds one entry more than there are channels, so several such channels in one burst could overflow it (the `IntakeNoOverflow` assertion). No test makes this case |
+| Anti-jam model: at J/N 20 dB the zero of one CW at reset does not converge within 1e-3 (`dv/aj/model` test_cw_zero_converges_at_reset, 2 cases at 0.5 and -18 MHz, expected failures) | the gradient noise of `mu_shift` 10 moves the zero up to 5.1e-3 from the tone, though the output stays within 0.5 dB of the noise |
+| Anti-jam model: every section's zero passes the bound of the reset values while it acquires a CW (`dv/aj/model` test_zero_stays_inside_bound_at_reset, 6 cases of J/N 20, 35 and 50 dB at 0.5 and -18 MHz, expected failures) | each section overshoots to \|z0\| = 1.04 to 1.06 while it acquires the tone, and sections 1 and 2 rest at 1.02 to 1.03 on the output of section 0, past the pole's limit that the specification says the bound keeps |
+| Anti-jam model: at J/N 50 dB one CW also engages section 1 for a while (`dv/aj/model` test_one_cw_engages_section_0_only_at_reset, 2 cases at 0.5 and -18 MHz, expected failures) | the input power estimate of section 1 still holds the removed tone when its dwell ends (input over output power 5.7 after 4,096 samples at `pow_shift` 10), so it engages 4,098 samples after section 0 and releases 4,097 samples later |
 | Anti-jam: one CW at 0.5 MHz and J/N 50 dB leaves 1.99 dB of C/N0 loss on C/A against 1.5 dB | the zero, which keeps adapting, leaves a residual that lands on the C/A spectrum peak; the best firmware setting found (`mu_shift` 14) gives 1.99 dB, and about 2.5 dB at 13 (`dv/aj/targets` test_one_cw, expected failure) |
 | Anti-jam: with the mitigation off, a CW at J/N 20 dB costs 6.26 dB at 2 MHz and 6.79 dB at 18 MHz against 4.85 and 3.36 dB from the formula | the gain loop scales the CW into the 4-bit range and the noise falls to about 0.3 LSB, so the requantization adds 1.4 to 3.4 dB that the formula leaves out (test_one_cw_mitigation_off, expected failure) |
 | Anti-jam: a CW swept at 1 MHz per ms costs 3.25 dB against 3 dB | the zero lags the sweep; about 3.6 dB at `mu_shift` 13 (test_swept_cw, expected failure) |
