@@ -14,9 +14,6 @@ CPH_PNR_PARAMS_cph_host = NumEngines 1
 CPH_PNR_PARAMS_cph_top = NumEngines 1 AcqCorrelators 32
 # the snapshot macros are 167 um tall, so the acquisition core is made taller
 CPH_PNR_UTIL_cph_acq = 25
-# The write data of the snapshot macros lost 45 ps of hold slack from global to detailed
-# route, more than the block's margin covers, so the acquisition unit repairs hold with more.
-CPH_PNR_HOLD_MARGIN_cph_acq = 70
 # With the block's halo the loop's RAM macros were placed 0.5 um apart beyond their halos, a
 # channel too narrow for the power straps, so they get a wider halo.
 CPH_PNR_HALO_cph_loop = 4 4
@@ -32,9 +29,6 @@ export CORE_UTILIZATION = $(CPH_PNR_UTIL_$(CPH_PNR_UNIT))
 endif
 ifneq ($(CPH_PNR_HALO_$(CPH_PNR_UNIT)),)
 export MACRO_PLACE_HALO = $(CPH_PNR_HALO_$(CPH_PNR_UNIT))
-endif
-ifneq ($(CPH_PNR_HOLD_MARGIN_$(CPH_PNR_UNIT)),)
-export HOLD_SLACK_MARGIN = $(CPH_PNR_HOLD_MARGIN_$(CPH_PNR_UNIT))
 endif
 
 # the top's own logic at the parameters of the unit layouts, units as black boxes (make sta-top)
