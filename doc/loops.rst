@@ -85,8 +85,8 @@ on the Q axis, so the L5 sums are turned by -90 degrees (I' = Q, Q' = -I) before
 to +/-32767.
 
 A dump takes 102 cycles from the take to the post. A
-burst of 36 dumps in one sample is therefore posted 3,672 cycles after the first dump event, against
-a budget of 20,000 cycles.
+burst of 36 dumps in one sample therefore takes 3,672 cycles of processing, against a budget of
+20,000 cycles.
 
 At the end of processing the result is committed only if the channel is still in loop mode, no
 LOOPS command for the channel arrived since its take, and the generation of the dump equals
@@ -835,7 +835,8 @@ are checked for stability only.
 
 At Bn T 0.3 (15 Hz at 20 ms) the PLL is stable from 0.3714 to 1.9726 times its nominal gain.
 
-A burst of 36 dumps is posted within 3,672 cycles. The other tests cover FLL pull-in from a 60 Hz
+In ``test_jitter_ca``, whose correlator model holds the mailbox port in random bursts, a burst of 36
+dumps is posted within 3,709 cycles of its first dump event. The other tests cover FLL pull-in from a 60 Hz
 Doppler error, C/A bit sync against the true bit edges of all 36 channels, L5 NH20 sync from each of
 the 20 starting phases, the pilot polarity (``sec_sync`` and ``pilot_inv`` of 8 channels synchronized
 from both carrier polarities, 16 of 16 correct), seeding from ``*_next`` after a STEER and LOOPS before
