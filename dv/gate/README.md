@@ -94,27 +94,15 @@ the unchanged `top::test_ca_one_channel` (about 795,000 cycles, some 32 hours in
 
 ## Results
 
-Runs on netlists of the reduced build synthesized by the flow (Yosys 0.69) on the day of this
-revision, each of about 250,000 cells with about 24,300 flops without reset, 20,700 flops with
-asynchronous reset and ten macros (eight `fakeram7_128x64`, two `fakeram7_2048x39`). Netlists
-that hold the register files of the correlator engine and the loop configuration have not been run:
+The checks were run on the netlist of the reduced build that `make synth-reduced` made from the RTL
+of this revision (Yosys 0.69): 161,694 cells with 12,018 flops without reset, 13,238 flops with
+asynchronous reset and 67 macros (57 `fakeregfile_32x46`, eight `fakeram7_128x64`, two
+`fakeram7_2048x39`). Its worst setup slack before placement is +646.2 ps at WC and +817.5 ps at BC.
 
 | check | result | run time |
 |---|---|---|
-| known | passed on three netlists, 4,441 cycles checked, 8 records written, `irq_o` high for 1,008 cycles, four PPS pulses | about 11 minutes alone, 15 beside the model check |
-| model, flops without reset left unknown | failed at 19,794 ns: the first dump record reached the AXI RAM with unknown upper bits in its sums (beat 2 on), traced to the `a & ~a` muxes of the correlator accumulators | 23 minutes |
-| model, flops without reset random | ran to the end, but its result was overwritten by the next run before it was read, so no verdict is recorded | 61 minutes |
-| model shortened to the first dump (1,130 samples, outside `make gate`), flops without reset random | passed, the dump record of epoch 1 at sample 1,092 equal to the model | 31 minutes |
+| known | passed, 4,441 cycles checked from cycle 11, 8 records written, every listed output 0 or 1 on every cycle | 1,008 s |
+| model, flops without reset random, macro seed 11 | passed, the dump records of the epochs at samples 1,092 and 2,183 equal to the model and no other dump record | 4,383 s |
 
-A later netlist holds the register files of the correlator engine and the measurement sets. It has
-165,154 cells, 11,904 flops without reset, 14,010 flops with asynchronous reset and 64 macros
-(54 register files, eight `fakeram7_128x64`, two `fakeram7_2048x39`). The rtl check was run on the
-RTL of that netlist and on the RTL of this revision:
-
-| check | result | run time |
-|---|---|---|
-| model, flops without reset random, macro contents unknown | failed at 19,796 ns when the first dump record reached the AXI RAM with unknown bits. The first accumulation of slot 0 after OPEN read its never-written word of the accumulator register file and wrote back unknown bits 31, 26 and 15 of the early I sum, which the carries then spread | 72 minutes |
-| model, random macro contents, first 110 cycles after OPEN only (outside `make gate`) | every accumulator word of slot 0 written back known from the first accumulation on | about 4 minutes |
-| rtl, RTL of that netlist | passed, two dump records equal to the model | about 3 minutes |
-| rtl, RTL of this revision | passed, two dump records equal to the model | about 3 minutes |
-| rtl, RTL of this revision with the accumulator clear at OPEN removed (a copy, outside the repository) | failed at 19,796 ns like the netlist, on the first dump record | about 2 minutes |
+The two checks ran side by side, next to layout runs and a CI run. `make gate-rtl` was not run on
+this revision.
