@@ -103,7 +103,6 @@ asynchronous reset and 67 macros (57 `fakeregfile_32x46`, eight `fakeram7_128x64
 |---|---|---|
 | known | passed, 4,441 cycles checked from cycle 11, 8 records written, every listed output 0 or 1 on every cycle | 1,008 s |
 | model, flops without reset random, macro seed 11 | passed, the dump records of the epochs at samples 1,092 and 2,183 equal to the model and no other dump record | 4,383 s |
-
 | rtl, RTL of this revision | passed, the same two dump records equal to the model | 203 s |
 
 The netlist checks ran side by side, next to layout runs and a CI run.
