@@ -102,10 +102,10 @@ folder where the row says `all`), and the rows share the compiled Verilator runt
 a file in `dv/mutants/equiv` is proved equivalent by yosys-abc `dsec` on both sides of the unit from
 any common power-up state.
 
-One `.ci/run` of this revision from a fresh clone with an empty HOME took 29.5 minutes (1,772 s) on
-eight cores: 330 tests passed with 19 expected failures, every proof passed, and the 60 planted
-faults took 334 s. The machine was not idle. Other runs (a gate-level simulation, a planted-fault run
-and, for the first ten minutes, a layout) kept the load average between 9 and 17.
+One `.ci/run` of this revision from a fresh clone with an empty HOME took 38 minutes (2,304 s) on
+eight cores: 343 tests passed with 19 expected failures, every proof passed, and the 60 planted
+faults took 480 s. The machine was not idle. Layouts, a full-size synthesis and a gate-level
+simulation ran beside it and kept the load average between 12 and 20.
 
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
@@ -113,10 +113,12 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 
 ## Release
 
-Release 1.0 is not claimed yet. The block has every feature of the specification, and the
-gate-level C/A dump test has a recorded pass, but a release also needs a layout of every unit (or
-its miss listed after two attempts). `cph_code`, `cph_fe`, `cph_acq`, `cph_meas` and `cph_host`
-have passing layouts, and `cph_corr` and `cph_loop` have no finished layout (see known issues).
+Release 1.0 is not claimed yet. The block has every feature of the specification, and the reduced
+netlist of this revision passes the gate-level checks. A release also needs a passing layout of every
+unit from one config and SDC and a pass of `make sta-top` on those layouts, which times the paths
+between the units. On this revision `cph_code`, `cph_meas` and `cph_host` have passing layouts, `cph_acq` missed
+hold at both corners on two attempts, and `cph_corr` and `cph_fe` were not laid out, so `make sta-top`
+has not run (see known issues). The layout of `cph_loop` is given below as it stands.
 
 ## Measured results
 
@@ -132,16 +134,17 @@ have passing layouts, and `cph_corr` and `cph_loop` have no finished layout (see
 | search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
 | detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
-| synthesis, default build | 360 MHz at the slow corner | 418,797 cells, 89,916 µm² (was 818,578 and 126,467 before the register files), worst setup slack -434.1 ps at the slow corner on the unbuffered fanout of a command flop of the host into the mailbox of engine 0, +1,006.4 ps after `repair_design`, and +1,503.2 ps at the fast corner, before placement; run on the revision before the register bus and the loop's register files | `make synth` |
-| layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,713 cells, 0 unrouted nets, 0 DRC violations, setup slack +842.0 ps (WC) and +1,435.1 ps (BC), hold slack +55.5 ps (WC) and +31.7 ps (BC), with the current config and its 30 ps hold margin | `make pnr` (`pnr-cph_code`) |
-| layout, `cph_fe` | same | 44,865 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,059.2 ps (WC) and +1,497.7 ps (BC), hold slack +50.3 ps (WC) and +16.1 ps (BC) | `make pnr` |
-| layout, `cph_acq` with eight correlators and its two snapshot macros | same | 27,775 cells, 0 unrouted nets, 0 DRC violations, setup slack +829.3 ps (WC) and +1,461.6 ps (BC), hold slack +45.4 ps (WC) and +6.3 ps (BC) | `make pnr` |
-| layout, `cph_meas` | same | 20,820 cells, 0 unrouted nets, 0 DRC violations, setup slack +688.0 ps (WC) and +1,014.9 ps (BC), hold slack +56.4 ps (WC) and +22.7 ps (BC), on the second attempt; the first missed hold at BC by 72.4 ps on the write data of the snapshot-bank macros, which came straight from the snapshot port and now come from registers inside the unit | `make pnr` (`pnr-cph_meas`) |
-| layout, `cph_host` | same | 13,871 cells, 0 unrouted nets, 0 DRC violations, setup slack +188.7 ps (WC) and +682.9 ps (BC), hold slack +58.6 ps (WC) and +26.0 ps (BC) | `make pnr` (`pnr-cph_host`) |
-| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (5,495 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (994 s), on the reduced netlist (161,039 cells) of the revision before the snapshot-bank registers of `cph_meas`; its RTL form with unwritten words unknown passes (207 s, earlier revision) | `make gate`, `make gate-rtl` |
-| coverage | 90% of lines and branches, every cover point of the test plans | 99.2% of lines and 98.2% of branches over the engine and the anti-jam block, 56 of 56 cover points, from the `make test` runs | `make coverage` |
+| synthesis, default build | 360 MHz at the slow corner | 407,488 cells, 89,547 µm², 81,434 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -477.4 ps at WC on the unbuffered fanout of a command flop of the host into the mailbox of engine 2 (-290.2 ps at macro pins), +797.9 ps after `repair_design` (+1,121.5 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
+| layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,339 cells, 0 unrouted nets, 0 DRC violations, setup slack +819.8 ps (WC) and +1,396.8 ps (BC), hold slack +47.4 ps (WC) and +22.8 ps (BC) | `make pnr` (`pnr-cph_code`) |
+| layout, `cph_acq` with eight correlators and its two snapshot macros | same | missed: 25,437 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,107.0 ps (WC) and +1,506.8 ps (BC), hold slack -1.1 ps (WC) and -15.0 ps (BC); a second attempt with a hold margin of 70 ps stopped in clock-tree synthesis when hold repair reached its buffer limit (5,816 buffers) | `make pnr` (`pnr-cph_acq`) |
+| layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
+| layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC) | `make pnr` (`pnr-cph_host`) |
+| layout, `cph_loop` at one engine | same | LOOPRESULT | `make pnr` (`pnr-cph_loop`) |
+| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr` and `cph_fe` have no layout of this revision and `cph_acq` none that passes | `make sta-top` |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (4,383 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (1,008 s), on the reduced netlist (161,694 cells) of this revision; its RTL form with unwritten words unknown passes (203 s) | `make gate`, `make gate-rtl` |
+| coverage | 90% of lines and branches, every cover point of the test plans | 99.3% of lines and 98.5% of branches over the engine and the anti-jam block, 60 of 60 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
-| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 505 s at `-j 4` on a machine with a load average of 12 to 13 from a layout run | `make mutants` (`dv/mutants/run.sh -a`) |
+| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 480 s inside the CI run | `make mutants` |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
@@ -158,28 +161,22 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
 
-Cells and area per unit of the full-size default build (`make synth`, the units kept as hierarchy,
-`cph_code` counted apart from the rest of `cph_corr`), before and after the slot state, sums,
-mailbox, snapshot banks and loop configuration moved into register files. The second run was made on
-the revision before the register bus and the loop's register files, whose single-unit figures follow
-the table.
+Cells and area per unit of the full-size default build (`make synth` on this revision, the units
+kept as hierarchy, `cph_code` counted apart from the rest of `cph_corr`). Before the slot state,
+sums, mailbox, snapshot banks and loop configuration moved into register files the same build was
+818,578 cells and 126,467 µm².
 
-| unit | cells before | area before (µm²) | cells after | area after (µm²) |
-|---|---|---|---|---|
-| `cph_corr` (four engines, without their code generators) | 394,623 | 58,102 | 69,854 | 30,099 |
-| `cph_acq` (256 correlators) | 202,224 | 34,816 | 205,750 | 35,263 |
-| `cph_loop` | 77,368 | 13,193 | 40,938 | 8,001 |
-| `cph_meas` | 52,269 | 7,260 | 11,593 | 3,643 |
-| `cph_fe` | 37,853 | 5,388 | 38,282 | 5,430 |
-| `cph_code` (four generators) | 31,136 | 4,486 | 31,263 | 4,483 |
-| `cph_host` | 23,032 | 3,216 | 21,044 | 2,992 |
-| top-level glue | 73 | 6 | 73 | 6 |
-| total | 818,578 | 126,467 | 418,797 | 89,916 |
-
-Synthesized alone with the flow from `syn/config_pnr.mk` on this revision, one engine of `cph_corr`
-with its code generator is 26,102 cells, `cph_loop` 31,329 cells and 7,423 µm² (its status and dump
-queue now in register files), and `cph_host` 12,548 cells and 1,733 µm² with 1,125 port bits (was
-2,311). `cph_meas` was 11,522 cells alone before the register bus added its register block.
+| unit | cells | area (µm²) |
+|---|---|---|
+| `cph_corr` (four engines, without their code generators) | 71,292 | 30,423 |
+| `cph_acq` (256 correlators) | 205,834 | 35,275 |
+| `cph_loop` | 32,431 | 7,831 |
+| `cph_meas` | 15,774 | 4,367 |
+| `cph_fe` | 38,282 | 5,430 |
+| `cph_code` (four generators) | 31,202 | 4,480 |
+| `cph_host` | 12,600 | 1,735 |
+| top-level glue | 73 | 6 |
+| total | 407,488 | 89,547 |
 
 The layout takes units one at a time because the whole block does not fit one layout run: even at
 one engine and 32 correlators it is 161,694 cells (`make synth-reduced`). `make pnr` lays out every unit
