@@ -116,9 +116,9 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 Release 1.0 is not claimed yet. The block has every feature of the specification, and the reduced
 netlist of this revision passes the gate-level checks. A release also needs a passing layout of every
 unit from one config and SDC and a pass of `make sta-top` on those layouts, which times the paths
-between the units. On this revision `cph_code`, `cph_meas` and `cph_host` have passing layouts, `cph_acq` missed
-hold at both corners on two attempts, and `cph_corr` and `cph_fe` were not laid out, so `make sta-top`
-has not run (see known issues). The layout of `cph_loop` is given below as it stands.
+between the units. On this revision `cph_code`, `cph_meas` and `cph_host` have passing layouts,
+`cph_acq` missed hold at both corners, `cph_loop` has no finished layout, and `cph_corr` and `cph_fe`
+were not laid out, so `make sta-top` has not run (see known issues).
 
 ## Measured results
 
@@ -139,7 +139,6 @@ has not run (see known issues). The layout of `cph_loop` is given below as it st
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | missed: 25,437 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,107.0 ps (WC) and +1,506.8 ps (BC), hold slack -1.1 ps (WC) and -15.0 ps (BC); a second attempt with a hold margin of 70 ps stopped in clock-tree synthesis when hold repair reached its buffer limit (5,816 buffers) | `make pnr` (`pnr-cph_acq`) |
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC) | `make pnr` (`pnr-cph_host`) |
-| layout, `cph_loop` at one engine | same | LOOPRESULT | `make pnr` (`pnr-cph_loop`) |
 | joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr` and `cph_fe` have no layout of this revision and `cph_acq` none that passes | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (4,383 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (1,008 s), on the reduced netlist (161,694 cells) of this revision; its RTL form with unwritten words unknown passes (203 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.3% of lines and 98.5% of branches over the engine and the anti-jam block, 60 of 60 cover points, from the `make test` runs | `make coverage` |
@@ -235,13 +234,14 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_loop` has no layout, nor the whole block | the machine runs one layout at a time, and this revision gave it to `cph_meas` (twice) and `cph_host`. Single-unit synthesis of `cph_loop` is under the per-unit table |
-| `cph_code`, `cph_fe` and `cph_acq` were laid out with an earlier config | `cph_fe` before the 30 ps hold margin was added to `syn/config.mk`, and all three before the SDC counted the port delays from the clock at one of the unit's registers; each passed with the config of its run, and none was laid out again in this revision |
-| `cph_corr` at one engine has no finished layout | the first run (`make pnr-cph_corr`, 24,494 cells and 49 register-file macros) stopped at clock-tree synthesis: with the port delays counted from the ideal clock, every input-fed flop and macro pin missed hold by up to 379 ps against a clock insertion delay of about 390 ps, and hold repair reached its buffer limit after 6,676 buffers. The SDC now counts the port delays from the clock at one of the unit's registers; the second run (26,102 cells with the unit's register block) then passed clock-tree synthesis with 3,120 hold buffers and no setup violation, and was still in detailed routing (7,970 violations after the first pass) when the previous revision was made. A third run, on this revision, was stopped in floorplanning for lack of time |
+| `cph_loop` at one engine has no finished layout (`make pnr-cph_loop`) | the first run stopped in floorplanning: with the block's macro halo of 2 um two RAM macros were placed 0.5 um apart beyond their halos, a channel too narrow for the power straps (PDN-0179). With a halo of 4 um (`CPH_PNR_HALO_cph_loop` in `syn/config_pnr.mk`) the second run passed floorplanning, placement and clock-tree synthesis and was still in detailed routing when this revision was made |
+| `cph_fe` has no layout of this revision | its RTL is unchanged, but its SDC now bounds `time_mark_i` by a maximum and a minimum delay, and no run was made; the machine runs one or two layouts at a time, and this revision gave the runs to the units whose RTL or parameters changed |
+| `cph_acq` with eight correlators misses hold (`make pnr-cph_acq`) | with the block's hold margin of 30 ps the write data of the snapshot macros, whose clock pins sit 43 ps later on the tree than the capture flops, lost 45 ps of hold slack from global to detailed route and ended at -15.0 ps (BC) and -1.1 ps (WC, a reset removal check), with 0 unrouted nets, 0 DRC violations and setup slack +1,107.0 ps (WC); with a margin of 70 ps hold repair reached its buffer limit (5,816 buffers) in clock-tree synthesis. |
+| `cph_corr` at one engine has no layout of this revision | no run was made on this revision, because a unit with register-file macros takes about 10 GB in detailed routing and the runs went to the other units. The last run, on an earlier revision, passed clock-tree synthesis with 3,120 hold buffers and no setup violation and was still in detailed routing (7,970 violations after the first pass) when it was stopped |
+| `make sta-top` has not run | it needs a passing layout of every unit of this revision; its mechanics were checked only on the synthesized unit netlists with ideal clocks, where the unbuffered reset and enable nets give large negative setup slack, so no figure of that run is a result |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
-| The full-size synthesis figures come from the revision before the register bus and the loop's register files | `make synth` was run once in this revision, before those two changes were merged; the single-unit runs under the per-unit table measure them |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | Three planted faults are waived, one of the engine's 30 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
 | Loops: a channel that the loops skip often can still lose a post or its sync | the dump interval is 8 bits, so a gap of 256 or more epochs between processed dumps (epochs shorter than about two samples) aliases; under a sustained overload a post lands after the next dump epoch, so a posted secondary phase or long length can land one interval off, and a skipped 1 ms dump between the long-length post and the first long dump can be taken as the first long dump; an L5 channel whose dump with the NH20 phase is skipped loses sync and synchronizes again. The loop bench skips dumps only at 1 ms and 20 ms epochs (test_skipped_dumps, test_skipped_long_dumps) |
