@@ -219,7 +219,7 @@ no-interference cases use the reset values.
 | CW at J/N 40 dB and pulse pairs at 60 dB on L5 | at most 2.5 dB, notch engaged through every blank | 1.63 dB, section 0 engaged through every measured dump, no event after settling | model | `make test`, `dv/aj/targets` test_cw_and_pulses |
 | notch shift, 1-chip spacing | within 10% or 1 ns of the prediction | engine: 88.5 ns against 64.5 ns (C/A, 0.5 MHz) and -2.22 ns against 0.40 ns (C/A, 2 MHz) (missed, cause in known issues); model: 91.0 ns against 64.5 ns (C/A, 0.5 MHz, missed), -0.52 ns against 0.40 ns (C/A, 2 MHz) and -2.76 ns against -2.20 ns (L5, 1 MHz) | RTL with the engine, model | `make test`, `dv/aj/system` test_notch_shift_500khz, test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model |
 | tracking through a CW at J/N 40 dB on L1 | lock held, reported C/N0 against the interference-free channel | lock held on every TIC outside the switch-on, 0.36 dB (0.5 MHz) and -0.13 dB (2 MHz) | RTL with the engine | `make test`, `dv/aj/system` test_track_through_cw |
-| synthesis of the anti-jam block | 360 MHz at the slow corner | 135,606 cells, 18,240 µm² (notch 61,146, blank 33,743, regs 15,293, quant 14,381, in 11,038), worst setup slack +368.5 ps at WC before `repair_design` and +885.3 ps after, +1,486.0 ps at BC, before placement; the unit-gain hold added about 27,000 cells to the blanker and the notch | RTL | `make synth-aj` |
+| synthesis of the anti-jam block | 360 MHz at the slow corner | 135,606 cells, 18,240 µm² (notch 61,146, blank 33,743, regs 15,293, quant 14,381, in 11,038), worst setup slack +368.5 ps at WC before `repair_design` and +885.3 ps after, +1,486.0 ps at BC, before placement; the unit-gain hold added about 27,000 cells to the blanker and the notch; run on the revision before the blanker's start-up fix (a 4-bit frame counter and a gate on the blank flag), not again on this one | RTL | `make synth-aj` |
 | RTL against the model | every output sample of every case | 32 cases of 20,000 samples, all bit-exact | RTL | `make test`, `dv/aj/targets` test_rtl_matches_model |
 
 The system test runs `cph_aj_top` into `cph_top` for 200,000 samples (about 200 s of simulation after a
