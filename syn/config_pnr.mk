@@ -17,6 +17,9 @@ CPH_PNR_UTIL_cph_acq = 25
 # With the block's halo the loop's RAM macros were placed 0.5 um apart beyond their halos, a
 # channel too narrow for the power straps, so they get a wider halo.
 CPH_PNR_HALO_cph_loop = 4 4
+# The write data of the snapshot macros lost 45 ps of hold slack from global to detailed
+# route against the block's 30 ps margin, so the acquisition unit repairs hold with a larger one.
+CPH_PNR_HOLD_MARGIN_cph_acq = 50
 
 include $(dir $(DESIGN_CONFIG))config.mk
 
@@ -26,6 +29,9 @@ export VERILOG_TOP_PARAMS = $(CPH_PNR_PARAMS_$(CPH_PNR_UNIT))
 export SYNTH_KEEP_MODULES =
 ifneq ($(CPH_PNR_UTIL_$(CPH_PNR_UNIT)),)
 export CORE_UTILIZATION = $(CPH_PNR_UTIL_$(CPH_PNR_UNIT))
+endif
+ifneq ($(CPH_PNR_HOLD_MARGIN_$(CPH_PNR_UNIT)),)
+export HOLD_SLACK_MARGIN = $(CPH_PNR_HOLD_MARGIN_$(CPH_PNR_UNIT))
 endif
 ifneq ($(CPH_PNR_HALO_$(CPH_PNR_UNIT)),)
 export MACRO_PLACE_HALO = $(CPH_PNR_HALO_$(CPH_PNR_UNIT))
