@@ -116,8 +116,8 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 Release 1.0 is not claimed yet. The block has every feature of the specification, and the reduced
 netlist of this revision passes the gate-level checks. A release also needs a passing layout of every
 unit from one config and SDC and a pass of `make sta-top` on those layouts, which times the paths
-between the units. On this revision `cph_code`, `cph_meas` and `cph_host` have passing layouts,
-`cph_acq` missed hold at both corners, `cph_loop` has no finished layout, and `cph_corr` and `cph_fe`
+between the units. On this revision `cph_code`, `cph_acq`, `cph_meas` and `cph_host` have passing
+layouts, `cph_loop` has no finished layout, and `cph_corr` and `cph_fe`
 were not laid out, so `make sta-top` has not run (see known issues).
 
 ## Measured results
@@ -136,10 +136,10 @@ were not laid out, so `make sta-top` has not run (see known issues).
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
 | synthesis, default build | 360 MHz at the slow corner | 407,488 cells, 89,547 µm², 81,434 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -477.4 ps at WC on the unbuffered fanout of a command flop of the host into the mailbox of engine 2 (-290.2 ps at macro pins), +797.9 ps after `repair_design` (+1,121.5 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,339 cells, 0 unrouted nets, 0 DRC violations, setup slack +819.8 ps (WC) and +1,396.8 ps (BC), hold slack +47.4 ps (WC) and +22.8 ps (BC) | `make pnr` (`pnr-cph_code`) |
-| layout, `cph_acq` with eight correlators and its two snapshot macros | same | missed: 25,437 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,107.0 ps (WC) and +1,506.8 ps (BC), hold slack -1.1 ps (WC) and -15.0 ps (BC); a second attempt with a hold margin of 70 ps stopped in clock-tree synthesis when hold repair reached its buffer limit (5,816 buffers) | `make pnr` (`pnr-cph_acq`) |
+| layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`) on the third attempt; the first, at the block's 30 ps, missed hold by 15.0 ps at BC on the write data of the snapshot macros, and the second, at 70 ps, reached the hold buffer limit in clock-tree synthesis | `make pnr` (`pnr-cph_acq`) |
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC) | `make pnr` (`pnr-cph_host`) |
-| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr` and `cph_fe` have no layout of this revision and `cph_acq` none that passes | `make sta-top` |
+| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr`, `cph_fe` and `cph_loop` have no finished layout of this revision | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (4,383 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (1,008 s), on the reduced netlist (161,694 cells) of this revision; its RTL form with unwritten words unknown passes (203 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.3% of lines and 98.5% of branches over the engine and the anti-jam block, 60 of 60 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
@@ -236,7 +236,6 @@ RTL runs in parallel).
 |---|---|
 | `cph_loop` at one engine has no finished layout (`make pnr-cph_loop`) | the first run stopped in floorplanning: with the block's macro halo of 2 um two RAM macros were placed 0.5 um apart beyond their halos, a channel too narrow for the power straps (PDN-0179). With a halo of 4 um (`CPH_PNR_HALO_cph_loop` in `syn/config_pnr.mk`) the second run passed floorplanning, placement and clock-tree synthesis and was still in detailed routing when this revision was made |
 | `cph_fe` has no layout of this revision | its RTL is unchanged, but its SDC now bounds `time_mark_i` by a maximum and a minimum delay, and no run was made; the machine runs one or two layouts at a time, and this revision gave the runs to the units whose RTL or parameters changed |
-| `cph_acq` with eight correlators misses hold (`make pnr-cph_acq`) | with the block's hold margin of 30 ps the write data of the snapshot macros, whose clock pins sit 43 ps later on the tree than the capture flops, lost 45 ps of hold slack from global to detailed route and ended at -15.0 ps (BC) and -1.1 ps (WC, a reset removal check), with 0 unrouted nets, 0 DRC violations and setup slack +1,107.0 ps (WC); with a margin of 70 ps hold repair reached its buffer limit (5,816 buffers) in clock-tree synthesis. |
 | `cph_corr` at one engine has no layout of this revision | no run was made on this revision, because a unit with register-file macros takes about 10 GB in detailed routing and the runs went to the other units. The last run, on an earlier revision, passed clock-tree synthesis with 3,120 hold buffers and no setup violation and was still in detailed routing (7,970 violations after the first pass) when it was stopped |
 | `make sta-top` has not run | it needs a passing layout of every unit of this revision; its mechanics were checked only on the synthesized unit netlists with ideal clocks, where the unbuffered reset and enable nets give large negative setup slack, so no figure of that run is a result |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
