@@ -8,7 +8,7 @@ level, with their coherent lengths, found R6 to R9. A review of the record path 
 polls the ring found R10 to R12. Working through the mailbox in register files and the record path
 read by beat found R13 to R16, and a review of the loop arithmetic and estimators against
 floating-point models found R17 to R20. Tests at the ports with short codes, a steady record load and
-commands timed to the cycle around a visit found R21 to R24. The last column names the test or run that
+commands timed to the cycle around a visit found R21 to R24, and a reading of the fix of R22 found R25. The last column names the test or run that
 covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>``,
 ``dv/top`` (``top``) or ``dv/track`` (``track``).
 
@@ -211,6 +211,11 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - medium
      - The visit carries the loop mode and the generation from its first stage.
      - ``corr::test_loops_near_visit``, ``top::test_loops_around_tic_visit``, ``top::test_loops_around_dump_visit``
+   * - R25
+     - A loop channel whose dump waits in the loops' FIFO is turned off and on by LOOPS. Its host dump cleared the loop flag, so its next loop dump queued it a second time. Several such channels in one burst could overflow the FIFO.
+     - medium
+     - The loop flag marks the FIFO entry: it is set by the dump that queues the channel and cleared only by the loops' take.
+     - ``corr::test_loop_queued_once_across_loops_off_on``
 
 Anti-jam front end
 ------------------

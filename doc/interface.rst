@@ -1020,8 +1020,11 @@ The mailbox
 ~~~~~~~~~~~
 
 Each channel has one mailbox entry. A dump writes the entry and sets its record flag when record
-enable is set, and its loop flag when the channel was in loop mode at the first stage of the dump's
-visit. The entry carries the generation seen at that stage. The entries of an engine are held
+enable is set. A dump of a channel that was in loop mode at the first stage of the dump's visit
+queues the channel for the loops and sets its loop flag, unless the flag is set already. The loop
+flag stays set until the loops take the entry, whatever dumps land in between (host dumps after a
+LOOPS clear included), so a channel waits in the loops' queue at most once and the loops read its
+newest dump. The entry carries the generation and the loop mode seen at that stage. The entries of an engine are held
 in a register file with one write port, one read port and ten rows, one for each slot and a spare.
 An entry holds what its two readers need: the epoch count, the flags, the receiver time, the FCWs in
 effect from the epoch sample, the generation and the six sums.

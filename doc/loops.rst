@@ -66,7 +66,8 @@ Dump processing
 
 Dump events enter a FIFO of channel numbers in arrival order. Events of several engines in one cycle
 are queued in engine order. A loop channel that dumps again before the loops took its previous dump
-is not queued again and gets one update, from the newer dump, and the loops take one dump per 102
+is not queued again, also when LOOPS turned it off and on in between, and gets one update, from the
+newer dump, and the loops take one dump per 102
 cycles. After such a skipped dump the epoch count modulo 20 and the secondary index move on by the
 whole interval, the FLL error of the newer dump is zero, and the dump still enters the C/N0 block. The FIFO is built from register files interleaved by position, as many as there are engines
 rounded up to a power of two, so the events of one cycle always land in different files. The entry

@@ -81,8 +81,10 @@ module cph_corr_mbox
   assign wr_lost     = wr_valid_i && rec_q[wr_slot_i] && !wr_taken && !wr_claimed;
   assign wr_row      = wr_claimed ? spare_q : map_q[wr_slot_i];
 
-  // A channel waiting for the loops is queued once, and the loops read its newest dump. A take in
-  // the dump cycle gets the old entry, so the new dump queues the channel again.
+  // The loop flag marks a channel that waits in the loops' queue, from the dump that queued it to
+  // the loops' take, whatever dumps come between, so a channel is never queued twice and the loops
+  // read its newest dump. A take in the dump cycle gets the old entry, so the new dump queues the
+  // channel again.
   assign loop_taken  = loop_take_i && loop_slot_i == wr_slot_i;
   assign wr_queued   = wr_valid_i && wr_loop_i && (!loop_q[wr_slot_i] || loop_taken);
 
@@ -209,15 +211,14 @@ module cph_corr_mbox
       // the flag of a record being read stays set until its take
       for (int s = 0; s < NumSlots; s++) begin
         if (wr_valid_i && wr_slot_i == slot_t'(s)) begin
-          rec_q[s]  <= (wr_claimed && !wr_taken) || wr_rec_i;
-          loop_q[s] <= wr_loop_i;
-        end else begin
-          if (rec_take_i && rec_slot_i == slot_t'(s)) begin
-            rec_q[s] <= claim_q && claim_dump_q && claim_rec_q;
-          end
-          if (loop_take_i && loop_slot_i == slot_t'(s)) begin
-            loop_q[s] <= 1'b0;
-          end
+          rec_q[s] <= (wr_claimed && !wr_taken) || wr_rec_i;
+        end else if (rec_take_i && rec_slot_i == slot_t'(s)) begin
+          rec_q[s] <= claim_q && claim_dump_q && claim_rec_q;
+        end
+        if (wr_queued && wr_slot_i == slot_t'(s)) begin
+          loop_q[s] <= 1'b1;
+        end else if (loop_take_i && loop_slot_i == slot_t'(s)) begin
+          loop_q[s] <= 1'b0;
         end
       end
 
@@ -253,7 +254,9 @@ module cph_corr_mbox
   `CPH_ASSERT(claim_one_dump, claim_q && claim_dump_q |-> !(wr_valid_i && wr_claimed))
   `CPH_ASSERT(loop_port_free, loop_take_i |-> !rd_valid_q)
   `CPH_ASSERT(rec_set, wr_valid_i && !wr_claimed |=> rec_q[$past(wr_slot_i)] == $past(wr_rec_i))
-  `CPH_ASSERT(loop_set, wr_valid_i |=> loop_q[$past(wr_slot_i)] == $past(wr_loop_i))
+  `CPH_ASSERT(loop_set, wr_queued |=> loop_q[$past(wr_slot_i)])
+  `CPH_ASSERT(loop_held, wr_valid_i && !wr_queued && loop_q[wr_slot_i] && !loop_taken
+                         |=> loop_q[$past(wr_slot_i)])
   `CPH_ASSERT(loop_event_flag, loop_dump_valid_o |-> loop_q[loop_dump_slot_o])
   `CPH_ASSERT(loop_event_once, wr_valid_i && wr_loop_i && !wr_queued |-> loop_q[wr_slot_i])
   for (genvar s = 0; s < NumSlots; s++) begin : g_row_check
@@ -267,5 +270,6 @@ module cph_corr_mbox
   `CPH_COVER(dump_during_read, wr_valid_i && wr_claimed && !wr_taken)
   `CPH_COVER(readers_same_slot, claim_start && loop_take_i && loop_slot_i == rec_slot_i)
   `CPH_COVER(loop_dump_skipped, wr_valid_i && wr_loop_i && !wr_queued)
+  `CPH_COVER(loop_held_over_host_dump, wr_valid_i && !wr_loop_i && loop_q[wr_slot_i] && !loop_taken)
 
 endmodule

@@ -281,9 +281,10 @@ LOOP_KEYS = ("epoch", "carr_fcw_next", "code_fcw_next", "gen")
 
 
 def expect_loop_queue(chan, dumps, written_cycles, takes):
-    """Loop events and loop reads of one channel. A dump queues the channel only when no loop
-    dump of it waits untaken, or when the take lands in the dump cycle and gets the older entry.
-    A take reads the newest dump written before it."""
+    """Loop events and loop reads of one channel. A loop dump queues the channel only when it does
+    not wait in the queue already (from an earlier loop dump, whatever dumps came after it until
+    the take), or when the take lands in the dump cycle and gets the older entry. A take reads the
+    newest dump written before it."""
     moments = [(cycle, 1, dump) for cycle, dump in zip(written_cycles, dumps)]
     moments += [(cycle, 0, None) for cycle in takes]
     waiting = False
@@ -296,7 +297,7 @@ def expect_loop_queue(chan, dumps, written_cycles, takes):
         else:
             if dump["loop_flag"] and not waiting:
                 events.append(cycle + 1)
-            waiting = bool(dump["loop_flag"])
+                waiting = True
             newest = dump
     return events, reads
 
@@ -607,6 +608,43 @@ async def test_loop_dump_skipped(dut):
     assert races > 0, "no loop take in the cycle of a dump of the held channel"
     dut._log.info("%d loop events, %d takes in a dump cycle", seen["loop_events"], races)
     assert model.dumps
+
+
+@cocotb.test()
+async def test_loop_queued_once_across_loops_off_on(dut):
+    """A loop channel that waits for the loops stays queued once when LOOPS turns it off and on."""
+    held = {3, 8, 11, 16}
+    sc = Scenario(seed=131, samples=1800)
+    rng = sc.rng
+    for chan in range(CHANS):
+        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
+        sc.events.append(Event(40 + chan, "cmd", chan, OP_LOOPS_ON))
+    probe = sc.model()
+
+    # The loops take nothing of each held channel from after its second dump to after its seventh,
+    # so its third dump waits. Loop mode is turned off between its third and fourth dumps and on
+    # again between its fifth and sixth, so host dumps and then loop dumps land while it waits.
+    busy = {e.cycle for e in sc.events}
+    for chan in sorted(held):
+        cycles = [d["cycle"] + PIPE_COMMIT for d in probe.dumps[chan]]
+        sc.loop_hold[chan] = [(cycles[1] + 60, cycles[6] + 60)]
+        for op, first, last in ((OP_LOOPS_OFF, cycles[2], cycles[3]), (OP_LOOPS_ON, cycles[4], cycles[5])):
+            cycle = next(c for c in range((first + last) // 2, last) if c not in busy)
+            busy.add(cycle)
+            sc.events.append(Event(cycle, "cmd", chan, op))
+    model = await play(dut, sc)
+
+    seen = sc.seen
+    for chan in sorted(held):
+        flags = [d["loop_flag"] for d in model.dumps[chan][:7]]
+        assert flags == [1, 1, 1, 0, 0, 1, 1], f"chan {chan}: loop flags {flags} of the first dumps"
+        first, last = sc.loop_hold[chan][0]
+        inside = [c for c in seen["loop_event_cycles"][chan] if first < c <= last + 1]
+        queued = seen["written_cycles"][chan][2] + 1
+        assert inside == [queued], \
+            f"chan {chan}: queued in cycles {inside} while held, expected once in cycle {queued}"
+        takes = [c for c in seen["loop_takes"][chan] if c > last]
+        assert takes, f"chan {chan}: no take after the hold"
 
 
 @cocotb.test()
