@@ -512,6 +512,18 @@ L5_WIDE_DUMPS = 1000
 CODE_LOCK = 0.5
 
 
+def long_length_change(ch, rows, coh_code, status, problems):
+    """Epoch at which the long length takes effect, with the dumps up to it and those after it, or
+    None when it never does."""
+    changed = np.flatnonzero(rows[:, rec.APPLIED_COH] == coh_code)
+    if not changed.size:
+        problems.append(f"ch {ch}: length never changed, status {status['raw']:#x}")
+        return None
+    change = changed[0]
+    dumps = np.flatnonzero(rows[:, rec.DUMP] == 1)
+    return change, dumps[dumps <= change], dumps[dumps > change]
+
+
 def long_dump_errors(ch, rows, change, epochs_after, status, problems):
     """Phase and code error of each long dump from the change on, with slips and lost lock noted."""
     ends = np.concatenate(([change + 1], epochs_after))
@@ -556,14 +568,10 @@ async def coherent_case(dut, sig, coh_ms, channels, epochs, seed):
     for ch in range(channels):
         rows = records[:, ch]
         status = status_fields(dut, ch)
-        changed = np.flatnonzero(rows[:, rec.APPLIED_COH] == coh_code)
-        if not changed.size:
-            problems.append(f"ch {ch}: length never changed, status {status['raw']:#x}")
+        found = long_length_change(ch, rows, coh_code, status, problems)
+        if found is None:
             continue
-        change = changed[0]
-        dumps = np.flatnonzero(rows[:, rec.DUMP] == 1)
-        before = dumps[dumps <= change]
-        after = dumps[dumps > change]
+        change, before, after = found
         epochs_after = after + 1
 
         # dump epochs and lengths
@@ -725,13 +733,10 @@ async def skipped_case(dut, skip_period, skip_long, seed):
         if not status["bit_sync"] or status["bit_phase"] != truth:
             problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
                             f"true {truth}")
-        changed = np.flatnonzero(rows[:, rec.APPLIED_COH] == coh_code)
-        if not changed.size:
-            problems.append(f"ch {ch}: length never changed, status {status['raw']:#x}")
+        found = long_length_change(ch, rows, coh_code, status, problems)
+        if found is None:
             continue
-        change = changed[0]
-        dumps = np.flatnonzero(rows[:, rec.DUMP] == 1)
-        after = dumps[dumps > change]
+        change, _, after = found
         epochs_after = after + 1
         if not np.all((epochs_after - truth) % coh_ms == 0) or np.any(np.diff(epochs_after) != coh_ms):
             problems.append(f"ch {ch}: dumps after epoch {change + 1} at {epochs_after[:6]}...")
