@@ -116,6 +116,8 @@ SIM_BUILD = $(BUILD_DIR)/$(GATE_CHECK)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/$(GATE_CHECK)/results.xml
 VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(DV_DIR)/lib/cph_tb_engine.sv $(DV_DIR)/top/tb_top.sv \
   $(GATE_DIR)/cph_top.sv $(GATE_DIR)/cph_fakeram_model.v $(GATE_DIR)/cph_fakeregfile_model.v $(MACRO_MODELS)
+VERILOG_INCLUDE_DIRS = $(DV_DIR)/lib
+CUSTOM_COMPILE_DEPS = $(wildcard $(DV_DIR)/lib/*.svh)
 ifeq ($(GATE_CHECK),rtl)
 VERILOG_SOURCES += $(RTL_NETLIST)
 GATE_NETLIST := $(RTL_NETLIST)

@@ -48,7 +48,8 @@ COCOTB_TOPLEVEL = tb_top
 SIM_BUILD = $(BUILD_DIR)/$(TOP_BUILD)/sim_build
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/$(TOP_BUILD)/results_$(TOP_BUILD).xml
 VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(DV_DIR)/lib/cph_tb_engine.sv $(abspath tb_top.sv)
-CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh) $(abspath tb_top.vlt)
+VERILOG_INCLUDE_DIRS = $(DV_DIR)/lib
+CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh $(DV_DIR)/lib/*.svh) $(abspath tb_top.vlt)
 
 ifeq ($(TOP_BUILD),l1)
 FLIST := $(or $(wildcard $(RTL_DIR)/cph_l1.f),$(RTL_DIR)/cph.f)

@@ -19,7 +19,8 @@ COCOTB_TEST_MODULES = test_track,test_coherent
 SIM_BUILD = $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE ?= $(BUILD_DIR)/results_track.xml
 VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(DV_DIR)/lib/cph_tb_engine.sv $(DV_DIR)/top/tb_top.sv
-CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh) $(DV_DIR)/top/tb_top.vlt
+VERILOG_INCLUDE_DIRS = $(DV_DIR)/lib
+CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh $(DV_DIR)/lib/*.svh) $(DV_DIR)/top/tb_top.vlt
 
 COMPILE_ARGS += -F $(RTL_DIR)/cph.f --assert -Wno-fatal -Wno-lint -Wno-style
 COMPILE_ARGS += --x-assign unique --x-initial unique

@@ -20,7 +20,8 @@ COCOTB_TEST_MODULES = test_system
 SIM_BUILD = $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE ?= $(BUILD_DIR)/results.xml
 VERILOG_SOURCES = $(DV_DIR)/lib/cph_tb_player.sv $(DV_DIR)/lib/cph_tb_engine.sv $(abspath tb_system.sv)
-CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh) $(abspath tb_system.vlt)
+VERILOG_INCLUDE_DIRS = $(DV_DIR)/lib
+CUSTOM_COMPILE_DEPS = $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.svh $(DV_DIR)/lib/*.svh) $(abspath tb_system.vlt)
 
 COMPILE_ARGS += -F $(RTL_DIR)/cph.f -F $(RTL_DIR)/cph_aj.f --assert -Wno-fatal -Wno-lint -Wno-style
 COMPILE_ARGS += --x-assign unique --x-initial unique
