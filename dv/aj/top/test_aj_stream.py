@@ -25,6 +25,19 @@ def direct_output(adc_i, adc_q, gain):
     return (out_i & 0xF) << 4 | (out_q & 0xF)
 
 
+async def run_and_check(bench, adc_i, adc_q, gaps, start, commands):
+    """Run the commands over the samples and check the accesses, the outputs and the bench."""
+    run = bench.prepare(adc_i, adc_q, gaps, start, commands)
+    await bench.arm(run)
+    await bench.finish(run)
+    expected = bench.expect(run)
+    problems = []
+    bench.check_commands(run.commands, problems)
+    bench.check_outputs(run, expected, problems)
+    bench.check_tb(problems)
+    check(problems, bench.log)
+
+
 @cocotb.test()
 async def test_latency_every_mode(dut):
     """Every mode puts sample m out at output index m + 15, bit-exact with the model."""
@@ -80,15 +93,7 @@ async def test_mode_changes_mid_stream(dut):
         load_gain = k % 3 == 0
         commands.append(Command(cycle + int(bench.rng.integers(0, 9)), REG["COMMIT"], 1 << band | load_gain << 4))
         cycle += int(bench.rng.integers(3000, 5000))
-    run = bench.prepare(adc_i, adc_q, gaps, start, commands)
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-    problems = []
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
-    bench.check_tb(problems)
-    check(problems, bench.log)
+    await run_and_check(bench, adc_i, adc_q, gaps, start, commands)
 
 
 @cocotb.test()
@@ -121,15 +126,7 @@ async def test_commit_at_strobe_edge(dut):
     commands.append(Command(strobe - 10, band_reg(1, "GAIN"), 6))
     commands.append(Command(strobe - 8, REG["COMMIT"], 0x11))
     commands.append(Command(strobe - 4, REG["COMMIT"], 0x02))
-    run = bench.prepare(adc_i, adc_q, gaps, start, commands)
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-    problems = []
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
-    bench.check_tb(problems)
-    check(problems, bench.log)
+    await run_and_check(bench, adc_i, adc_q, gaps, start, commands)
 
 
 @cocotb.test()
@@ -518,6 +515,21 @@ def reads_after_events(planned):
     return reads
 
 
+async def run_with_event_reads(bench, adc_i, adc_q, gaps, start, planned, problems):
+    """Run with every statistics set and the registers of each planned event read, then check all."""
+    fixed = stats_commands(latch_cycles(planned))
+    run = bench.prepare(adc_i, adc_q, gaps, start, place(fixed, reads_after_events(planned)))
+    await bench.arm(run)
+    await bench.finish(run)
+    expected = bench.expect(run)
+    bench.check_commands(run.commands, problems)
+    bench.check_outputs(run, expected, problems)
+    check_stats(run, expected, problems)
+    check_live_reads(run, expected, problems)
+    bench.check_tb(problems)
+    check(problems, bench.log)
+
+
 @cocotb.test()
 async def test_events(dut):
     """Every engage and release record: z0, the first output index it affects, the count and the state."""
@@ -581,19 +593,7 @@ async def test_notch_at_reset_settings(dut):
             if kinds != wanted.get((band, section), set()):
                 problems.append(f"band {band} section {section}: engage and release {sorted(kinds)} in the stimulus")
 
-    latches = latch_cycles(planned)
-    fixed = stats_commands(latches)
-    reads = reads_after_events(planned)
-    run = bench.prepare(adc_i, adc_q, gaps, start, place(fixed, reads))
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
-    check_stats(run, expected, problems)
-    check_live_reads(run, expected, problems)
-    bench.check_tb(problems)
-    check(problems, bench.log)
+    await run_with_event_reads(bench, adc_i, adc_q, gaps, start, planned, problems)
 
 
 @cocotb.test()
@@ -622,19 +622,7 @@ async def test_notch_cascade_order(dut):
     if sorted(seen) != [(0, 0, True), (1, 0, True), (1, 1, True), (2, 1, True)]:
         problems.append(f"events of the stimulus: {seen}")
 
-    latches = latch_cycles(planned)
-    fixed = stats_commands(latches)
-    reads = reads_after_events(planned)
-    run = bench.prepare(adc_i, adc_q, gaps, start, place(fixed, reads))
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
-    check_stats(run, expected, problems)
-    check_live_reads(run, expected, problems)
-    bench.check_tb(problems)
-    check(problems, bench.log)
+    await run_with_event_reads(bench, adc_i, adc_q, gaps, start, planned, problems)
 
 
 @cocotb.test()
