@@ -11,7 +11,9 @@ The top-level benches are built from two shared pieces in ``dv/lib``. ``cph_tb_p
 samples from a memory file, either at a fixed spacing with an optional extra strobe or with a gap
 stored in each word. ``cph_tb_engine`` holds ``cph_top`` with the timed APB write, the time-mark
 pulse and the monitors of its outputs. ``tb_top`` (also built against the gate-level netlist in
-Icarus), ``tb_aj`` and ``tb_system`` instantiate them, and the Python bench of the engine
+Icarus), ``tb_aj`` and ``tb_system`` instantiate them. ``tb_top`` and ``tb_system`` take their
+ports, cycle counter and engine instance from the includes ``cph_tb_ports.svh`` and
+``cph_tb_body.svh``, and the Python bench of the engine
 (``dv/lib/cph_bench.py``) drives ``tb_top`` and ``tb_system`` alike.
 
 A bench must end a hang with an error. Every wait of a bench helper for a handshake, an access or

@@ -14,7 +14,7 @@ first, unless `NETLIST=<file>` names another netlist.
 The build folder holds a copy of the netlist whose top module is renamed `cph_top_gate`. `cph_top.sv`
 wraps it under the name `cph_top` with the parameters of the RTL and stops the simulation for any
 other values, so `dv/top/tb_top.sv` with its shared pieces (`dv/lib/cph_tb_player.sv` and
-`dv/lib/cph_tb_engine.sv`), the bench and the driver of the top-level tests are used as they are.
+`dv/lib/cph_tb_engine.sv`, with the includes `cph_tb_ports.svh` and `cph_tb_body.svh`), the bench and the driver of the top-level tests are used as they are.
 The netlist sits at `tb_top.engine.dut.u_netlist`. The rtl check puts the RTL converted by Yosys
 (`cph_top_rtl.v`, also renamed `cph_top_gate`) in its place. All three checks run in Icarus under
 cocotb.
