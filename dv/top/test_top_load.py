@@ -3,8 +3,9 @@ import math
 import cocotb
 
 import cph_loopcoef
-from cph_bench import Bench, check
+from cph_bench import Bench, check, dumps_by_channel
 from cph_cases import ca
+from cph_driver import OP_LOOPS
 from cph_synth import random_samples
 
 # loop work per dump, take to post
@@ -13,6 +14,8 @@ LOOP_WORK = 102
 RECORD_WAIT = 36 * 8
 # event queueing, post to pending register, two status reads
 SLACK = 30
+# longest wait of a loop read for the mailbox port
+PORT_WAIT = 8
 WATCHDOG_CYCLES = 400_000
 
 
@@ -139,4 +142,105 @@ async def test_loops_under_record_load(dut):
     bench.log.info("%d dump records written, %d dropped", written, dropped)
     if dropped:
         problems.append(f"{dropped} dump records dropped, the ring must take the whole load")
+    check(problems, cocotb.log)
+
+
+def loop_mode_at(bench, chan, switches, sample):
+    """Loop mode seen by the channel's visit of a sample, from (cycle, enable) pairs of its LOOPS commands."""
+    mode = False
+    for cycle, enable in switches:
+        if bench.sample_seeing(cycle, chan) <= sample:
+            mode = enable
+    return mode
+
+
+def check_loop_records(bench, records, switches):
+    """Dump records of each channel follow on without gaps or losses, and by every dump the loops have
+    applied no more updates than the channel had loop dumps before it."""
+    problems = []
+    for chan, dumps in dumps_by_channel(records).items():
+        epochs = [d.epoch for d in dumps]
+        if epochs != list(range(epochs[0], epochs[0] + len(epochs))):
+            problems.append(f"ch{chan}: dump records do not follow on, epochs {epochs[:4]} ... {epochs[-4:]}")
+        lost = [d.epoch for d in dumps if d.lost]
+        if lost:
+            problems.append(f"ch{chan}: dump records at epochs {lost[:8]} carry the lost flag")
+        loop_dumps = 0
+        updates = 0
+        for dump in dumps:
+            if dump.applied and dump.loop:
+                updates += 1
+                if updates > loop_dumps:
+                    problems.append(f"ch{chan}: loop update {updates} applied at epoch {dump.epoch} after only "
+                                    f"{loop_dumps} loop dumps")
+                    break
+            if loop_mode_at(bench, chan, switches.get(chan, ()), dump.rx_time):
+                loop_dumps += 1
+        bench.log.info("ch%d: %d dump records, %d loop dumps, %d loop updates", chan, len(dumps), loop_dumps,
+                       updates)
+    return problems
+
+
+async def wait_epoch(drv, chan, after):
+    while await drv.chan_reg(chan, "EPOCH") <= after:
+        pass
+
+
+@cocotb.test()
+async def test_loops_off_on_while_queued(dut):
+    """Loop channels turned off and on while their dumps wait for the loops are queued once and keep their
+    updates."""
+    period_samples = 32
+    loop_cfgs = {chan: short_ca(1 + chan % 32, (chan // 9) % 3, 8, 0x4000_0000, rec_en=chan % 9 < 2)
+                 for chan in range(36)}
+    cycles = 30_000
+    bench = await start(dut, 74, loop_cfgs, {}, cycles, ring_size=2048)
+    drv = bench.drv
+    period = period_samples * bench.spacing
+    assert all(epoch_samples(cfg) == period_samples for cfg in loop_cfgs.values())
+    switches = {chan: [(0, True)] for chan in loop_cfgs}
+
+    # fill the loops' queue, every channel dumps in the same sample
+    await bench.cycles(4 * period)
+
+    # off and on again in groups of four, one host dump apart
+    for slot in range(9):
+        group = [9 * engine + slot for engine in range(4)]
+        # start right after a dump, so that no command meets a dump visit
+        await wait_epoch(drv, group[0], await drv.chan_reg(group[0], "EPOCH"))
+        await bench.cycles(20)
+        for chan in group:
+            switches[chan].append((await drv.command(OP_LOOPS, chan, enable=False), False))
+        epochs = {chan: await drv.chan_reg(chan, "EPOCH") for chan in group}
+        for chan in group:
+            await wait_epoch(drv, chan, epochs[chan])
+        for chan in group:
+            switches[chan].append((await drv.command(OP_LOOPS, chan, enable=True), True))
+    last_set = bench.now()
+    bench.log.info("loop mode off and on for all channels by cycle %d", last_set)
+
+    # every channel had a host dump between its commands
+    records = await bench.records()
+    problems = []
+    for chan, dumps in dumps_by_channel(records).items():
+        off_cycle, on_cycle = (cycle for cycle, _ in switches[chan][1:3])
+        off, on = bench.sample_seeing(off_cycle, chan), bench.sample_seeing(on_cycle, chan)
+        if not any(off <= d.rx_time < on for d in dumps):
+            problems.append(f"ch{chan}: no dump between samples {off} and {on}, outside loop mode")
+
+    # updates resume once the queue has turned over
+    bound = (len(loop_cfgs) + 1) * (LOOP_WORK + PORT_WAIT) + SLACK
+    await drv.wait_cycle(last_set + period + bound)
+    periods = dict.fromkeys(loop_cfgs, period)
+    problems += await watch_updates(bench, periods, bound, bench.first_strobe + cycles)
+    for chan in loop_cfgs:
+        state = await drv.chan_reg(chan, "STATE")
+        if not state & 2:
+            problems.append(f"ch{chan}: STATE {state:#x} out of loop mode at the end")
+
+    records += await bench.records()
+    problems += check_loop_records(bench, records, switches)
+    dropped = await drv.reg("DROP_DUMP")
+    if dropped:
+        problems.append(f"{dropped} dump records dropped")
     check(problems, cocotb.log)
