@@ -148,7 +148,7 @@ Scenarios
      - ``corr::test_loop_dump_skipped``, ``loop::test_skipped_dumps``, ``loop::test_skipped_long_dumps``, ``top::test_loops_one_fast_channel``, ``top::test_loops_eight_short_epochs``
      - ``loop_dump_skipped`` (``cph_corr_mbox``)
    * - A host dump lands while the channel's loop dump waits in the loops' FIFO, and LOOPS on again does not queue it twice
-     - ``corr::test_loop_queued_once_across_loops_off_on``, ``top::test_loops_off_on_while_queued``
+     - ``corr::test_loop_queued_once_across_loops_off_on``, ``top::test_loops_off_on_while_queued``, ``top::test_loop_commands_random``
      - ``loop_held_over_host_dump`` (``cph_corr_mbox``)
    * - A loop read meets dump records read back to back and gets the mailbox port within eight cycles
      - ``corr::test_loop_reads_under_record_load``, ``top::test_loops_under_record_load``

@@ -1,8 +1,10 @@
 import math
 
 import cocotb
+import numpy as np
 
 import cph_loopcoef
+import cph_records
 from cph_bench import Bench, check, dumps_by_channel
 from cph_cases import ca
 from cph_driver import OP_LOOPS
@@ -51,11 +53,12 @@ async def start(dut, seed, loop_cfgs, host_cfgs, cycles, ring_size=1024):
     return bench
 
 
-async def watch_updates(bench, periods, bound, until):
+async def watch_updates(bench, periods, bound, until, opened=None):
     """Poll EPOCH and APPLIED_EPOCH of the loop channels up to cycle `until`. With every dump
     posted within `bound` cycles, or a newer dump of the same channel posted in its place, a
     channel lags its own epoch count by at most ceil(bound / period) - 1 epochs once that many
-    loop-mode dumps lie behind it."""
+    loop-mode dumps lie behind it. `opened` gives the OPEN cycle of channels opened during play."""
+    opened = opened or {}
     drv = bench.drv
     allowed = {chan: max(math.ceil(bound / period) - 1, 0) for chan, period in periods.items()}
     worst = dict.fromkeys(periods, 0)
@@ -88,7 +91,7 @@ async def watch_updates(bench, periods, bound, until):
             problems.append(f"ch{chan}: EPOCH {epoch} and APPLIED_EPOCH {applied} in cycle {cycle}, more "
                             f"than {allowed[chan]} epochs behind ({len(late[chan])} such reads)")
         # the channel itself must keep dumping
-        expected = (until - bench.first_strobe) // period
+        expected = (until - max(bench.first_strobe, opened.get(chan, 0))) // period
         if epochs[chan] < expected - 1:
             problems.append(f"ch{chan}: EPOCH {epochs[chan]} at the end, expected about {expected}")
     return problems
@@ -243,4 +246,147 @@ async def test_loops_off_on_while_queued(dut):
     dropped = await drv.reg("DROP_DUMP")
     if dropped:
         problems.append(f"{dropped} dump records dropped")
+    check(problems, cocotb.log)
+
+
+async def read_dumps(drv, seqs):
+    """Dump records from the ring, keeping every record's sequence number."""
+    dumps = []
+    for raw in await drv.read_records():
+        seqs.append(raw.seq)
+        record = cph_records.decode(raw)
+        if isinstance(record, cph_records.DumpRecord):
+            dumps.append(record)
+    return dumps
+
+
+def check_host_records(log, records, lost_counts):
+    """Records of channels that are never reopened count their epochs on, and the gaps behind the records
+    that carry the lost flag add up to the channel's LOST count."""
+    problems = []
+    for chan, dumps in dumps_by_channel(records).items():
+        if chan not in lost_counts:
+            continue
+        gaps = 0
+        for before, after in zip(dumps, dumps[1:]):
+            step = after.epoch - before.epoch
+            if step < 1 or (step > 1) != after.lost:
+                problems.append(f"ch{chan}: dump record at epoch {after.epoch} follows epoch {before.epoch}, "
+                                f"lost flag {int(after.lost)}")
+            gaps += step - 1
+        log.info("ch%d: %d dump records, %d lost behind them, LOST %d", chan, len(dumps), gaps, lost_counts[chan])
+        if gaps != lost_counts[chan]:
+            problems.append(f"ch{chan}: {gaps} dump records missing between records, LOST {lost_counts[chan]}")
+    return problems
+
+
+@cocotb.test()
+async def test_loop_commands_random(dut):
+    """Random LOOPS, STEER, OPEN and CLOSE on loop channels with short and long epochs under a record load."""
+    seed = 75
+    rng = np.random.default_rng(seed)
+    short_len, long_len = 8, 70
+    recorders = [9 * engine + 1 for engine in range(3)]
+    pool = [chan for chan in range(36) if chan not in recorders]
+
+    def loop_cfg(chan):
+        code_len = int(rng.choice([short_len, long_len], p=[0.8, 0.2]))
+        return short_ca(1 + chan % 32, (chan // 9) % 3, code_len, 0x4000_0000)
+
+    loop_cfgs = {chan: loop_cfg(chan) for chan in pool}
+    # a record every 18 cycles from each, against one every eight cycles through the port
+    host_cfgs = {chan: short_ca(10 + engine, engine, 1, 0x8000_0000, rec_en=True)
+                 for engine, chan in enumerate(recorders)}
+    command_cycles = 150_000
+    long_period = long_len * 4 * 9
+    # one queue entry per channel, each taken after at most a port wait and done in 102 cycles
+    bound = (len(pool) + 1) * (LOOP_WORK + PORT_WAIT) + SLACK
+    tail = bound + 4 * long_period
+    # room for the last commands and the closing loop-mode commands
+    cycles = command_cycles + 2 * tail + 5000
+    bench = await start(dut, seed, loop_cfgs, host_cfgs, cycles, ring_size=4096)
+    drv = bench.drv
+
+    is_open = dict.fromkeys(pool, True)
+    in_loops = dict.fromkeys(pool, True)
+    opened = {}
+    back_on = {}
+    counts = dict.fromkeys(("open", "close", "loops on", "loops off", "steer"), 0)
+    seqs = []
+    records = []
+
+    async def open_chan(chan):
+        loop_cfgs[chan] = loop_cfg(chan)
+        opened[chan] = await drv.chan_open(chan, loop_cfgs[chan])
+        is_open[chan], in_loops[chan] = True, False
+        counts["open"] += 1
+
+    async def loops(chan, enable):
+        await drv.command(OP_LOOPS, chan, enable=enable)
+        in_loops[chan] = enable
+        counts["loops on" if enable else "loops off"] += 1
+        back_on.pop(chan, None)
+        # most channels come back soon, while their last loop dump may still be queued
+        if not enable and rng.random() < 0.7:
+            back_on[chan] = bench.now() + int(rng.integers(100, 700))
+
+    # random commands, all of them legal
+    end = bench.first_strobe + command_cycles
+    while bench.now() < end:
+        for chan, cycle in list(back_on.items()):
+            if cycle > bench.now():
+                continue
+            del back_on[chan]
+            if is_open[chan] and not in_loops[chan]:
+                await loops(chan, True)
+        chan = int(rng.choice(pool))
+        pick = rng.random()
+        if not is_open[chan]:
+            await open_chan(chan)
+        elif pick < 0.04:
+            await open_chan(chan)
+        elif pick < 0.06:
+            await drv.chan_close(chan)
+            is_open[chan], in_loops[chan] = False, False
+            counts["close"] += 1
+        elif in_loops[chan]:
+            await loops(chan, pick > 0.8)
+        elif pick < 0.5:
+            cfg = loop_cfgs[chan]
+            slew = float(rng.choice([0, 0, 0.5, -1, 2]))
+            await drv.chan_steer(chan, cfg.carr_fcw + int(rng.integers(-4096, 4096)), cfg.code_fcw, slew)
+            counts["steer"] += 1
+        else:
+            await loops(chan, True)
+        await bench.cycles(int(rng.integers(1, 200)))
+        records += await read_dumps(drv, seqs)
+    bench.log.info("commands by cycle %d: %s", bench.now(), counts)
+
+    # every channel back in loop mode
+    for chan in pool:
+        if not is_open[chan]:
+            await open_chan(chan)
+        if not in_loops[chan]:
+            await loops(chan, True)
+    records += await read_dumps(drv, seqs)
+
+    # a channel lags its epochs by no more than the loops' queue allows
+    await drv.wait_cycle(bench.now() + tail)
+    periods = {chan: epoch_samples(cfg) * bench.spacing for chan, cfg in loop_cfgs.items()}
+    problems = await watch_updates(bench, periods, bound, bench.now() + tail, opened)
+    for chan in pool:
+        state = await drv.chan_reg(chan, "STATE")
+        if state & 3 != 3:
+            problems.append(f"ch{chan}: STATE {state:#x} at the end, expected open and in loop mode")
+
+    # the ring keeps every record in order
+    await bench.wait_play_done()
+    records += await read_dumps(drv, seqs)
+    if seqs != [k & 0xFFFF for k in range(len(seqs))]:
+        problems.append("record sequence numbers do not count up from 0")
+    dropped = await drv.reg("DROP_DUMP")
+    if dropped:
+        problems.append(f"{dropped} dump records dropped, the ring must take the whole load")
+    lost_counts = {chan: await drv.chan_reg(chan, "LOST") for chan in host_cfgs}
+    problems += check_host_records(bench.log, records, lost_counts)
     check(problems, cocotb.log)
