@@ -215,7 +215,7 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - A loop channel whose dump waits in the loops' FIFO is turned off and on by LOOPS. Its host dump cleared the loop flag, so its next loop dump queued it a second time. Several such channels in one burst could overflow the FIFO.
      - medium
      - The loop flag marks the FIFO entry: it is set by the dump that queues the channel and cleared only by the loops' take.
-     - ``corr::test_loop_queued_once_across_loops_off_on``
+     - ``corr::test_loop_queued_once_across_loops_off_on``, ``top::test_loops_off_on_while_queued``, ``top::test_loop_commands_random``
 
 Anti-jam front end
 ------------------
