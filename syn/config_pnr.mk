@@ -14,6 +14,9 @@ CPH_PNR_PARAMS_cph_host = NumEngines 1
 CPH_PNR_PARAMS_cph_top = NumEngines 1 AcqCorrelators 32
 # the snapshot macros are 167 um tall, so the acquisition core is made taller
 CPH_PNR_UTIL_cph_acq = 25
+# at the block's 40% the correlator's detailed placement found no site for 50 cells between its
+# register-file macros
+CPH_PNR_UTIL_cph_corr = 30
 # With the block's halo the loop's RAM macros were placed 0.5 um apart beyond their halos, a
 # channel too narrow for the power straps, so they get a wider halo.
 CPH_PNR_HALO_cph_loop = 4 4
