@@ -17,9 +17,10 @@ CPH_PNR_UTIL_cph_acq = 25
 # at the block's 40% the correlator's detailed placement found no site for 50 cells between its
 # register-file macros
 CPH_PNR_UTIL_cph_corr = 30
-# With the block's halo the loop's RAM macros were placed 0.5 um apart beyond their halos, a
-# channel too narrow for the power straps, so they get a wider halo.
+# With the block's halo the loop's and the correlator's macros were placed less than 2 um apart
+# beyond their halos, a channel too narrow for the power straps, so they get a wider halo.
 CPH_PNR_HALO_cph_loop = 4 4
+CPH_PNR_HALO_cph_corr = 4 4
 # The write data of the snapshot macros lost 45 ps of hold slack from global to detailed
 # route against the block's 30 ps margin, so the acquisition unit repairs hold with a larger one.
 CPH_PNR_HOLD_MARGIN_cph_acq = 50
