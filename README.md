@@ -134,13 +134,13 @@ were not laid out, so `make sta-top` has not run (see known issues).
 | search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
 | detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
-| synthesis, default build | 360 MHz at the slow corner | 407,488 cells, 89,547 µm², 81,434 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -477.4 ps at WC on the unbuffered fanout of a command flop of the host into the mailbox of engine 2 (-290.2 ps at macro pins), +797.9 ps after `repair_design` (+1,121.5 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
+| synthesis, default build | 360 MHz at the slow corner | 407,595 cells, 89,534 µm², 81,434 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -463.0 ps at WC on the unbuffered fanout of a command flop of the host into the snapshot register of engine 2 (-363.8 ps at macro pins), +797.9 ps after `repair_design` (+1,185.3 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,339 cells, 0 unrouted nets, 0 DRC violations, setup slack +819.8 ps (WC) and +1,396.8 ps (BC), hold slack +47.4 ps (WC) and +22.8 ps (BC) | `make pnr` (`pnr-cph_code`) |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`) on the third attempt; the first, at the block's 30 ps, missed hold by 15.0 ps at BC on the write data of the snapshot macros, and the second, at 70 ps, reached the hold buffer limit in clock-tree synthesis | `make pnr` (`pnr-cph_acq`) |
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC) | `make pnr` (`pnr-cph_host`) |
 | joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr`, `cph_fe` and `cph_loop` have no finished layout of this revision | `make sta-top` |
-| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (4,383 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (1,008 s), on the reduced netlist (161,694 cells) of this revision; its RTL form with unwritten words unknown passes (203 s) | `make gate`, `make gate-rtl` |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (3,441 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (902 s), on the reduced netlist (162,796 cells) of this revision; its RTL form with unwritten words unknown passes (165 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.3% of lines and 98.5% of branches over the engine and the anti-jam block, 60 of 60 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 480 s inside the CI run | `make mutants` |
@@ -167,18 +167,18 @@ sums, mailbox, snapshot banks and loop configuration moved into register files t
 
 | unit | cells | area (µm²) |
 |---|---|---|
-| `cph_corr` (four engines, without their code generators) | 71,292 | 30,423 |
+| `cph_corr` (four engines, without their code generators) | 71,129 | 30,397 |
 | `cph_acq` (256 correlators) | 205,834 | 35,275 |
-| `cph_loop` | 32,431 | 7,831 |
-| `cph_meas` | 15,774 | 4,367 |
+| `cph_loop` | 32,712 | 7,847 |
+| `cph_meas` | 15,763 | 4,364 |
 | `cph_fe` | 38,282 | 5,430 |
 | `cph_code` (four generators) | 31,202 | 4,480 |
 | `cph_host` | 12,600 | 1,735 |
 | top-level glue | 73 | 6 |
-| total | 407,488 | 89,547 |
+| total | 407,595 | 89,534 |
 
 The layout takes units one at a time because the whole block does not fit one layout run: even at
-one engine and 32 correlators it is 161,694 cells (`make synth-reduced`). `make pnr` lays out every unit
+one engine and 32 correlators it is 162,796 cells (`make synth-reduced`). `make pnr` lays out every unit
 from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), each at the parameters of its
 instance in a top of one engine and eight acquisition correlators. Every port but `time_mark_i` has
 input and output delays of 30% of the period (maximum) and 2% (minimum), counted from the clock at

@@ -95,14 +95,14 @@ the unchanged `top::test_ca_one_channel` (about 795,000 cycles, some 32 hours in
 ## Results
 
 The checks were run on the netlist of the reduced build that `make synth-reduced` made from the RTL
-of this revision (Yosys 0.69): 161,694 cells with 12,018 flops without reset, 13,238 flops with
+of this revision (Yosys 0.69): 162,796 cells with 12,018 flops without reset, 13,238 flops with
 asynchronous reset and 67 macros (57 `fakeregfile_32x46`, eight `fakeram7_128x64`, two
-`fakeram7_2048x39`). Its worst setup slack before placement is +646.2 ps at WC and +817.5 ps at BC.
+`fakeram7_2048x39`). Its worst setup slack before placement is +664.2 ps at WC and +817.5 ps at BC.
 
 | check | result | run time |
 |---|---|---|
-| known | passed, 4,441 cycles checked from cycle 11, 8 records written, every listed output 0 or 1 on every cycle | 1,008 s |
-| model, flops without reset random, macro seed 11 | passed, the dump records of the epochs at samples 1,092 and 2,183 equal to the model and no other dump record | 4,383 s |
-| rtl, RTL of this revision | passed, the same two dump records equal to the model | 203 s |
+| known | passed, 4,441 cycles checked from cycle 11, 8 records written, every listed output 0 or 1 on every cycle | 902 s |
+| model, flops without reset random, macro seed 11 | passed, the dump records of the epochs at samples 1,092 and 2,183 equal to the model and no other dump record | 3,441 s |
+| rtl, RTL of this revision | passed, the same two dump records equal to the model | 165 s |
 
-The netlist checks ran side by side, next to layout runs and a CI run.
+The netlist checks ran side by side, next to layout runs and a full-size synthesis.
