@@ -33,17 +33,7 @@ module cph_aj_blank
   localparam int unsigned QuietWidth = 6;
   localparam logic [QuietWidth-1:0] QuietEnd = QuietWidth'(32);
 
-  // predictor arithmetic, as in section 0
-  localparam int unsigned CoefFrac = 16;
-  localparam int unsigned TapRound = PredictorFrac - NotchFrac;
-  localparam int unsigned FilterProductWidth = ZeroProductWidth + NotchWidth;
-  localparam int unsigned SumWidth = FilterProductWidth + 2;
-  localparam int unsigned PredRound = CoefFrac;
-  localparam int unsigned FeedbackRound = CoefFrac - TapRound;
-  localparam int unsigned PredWideWidth = SumWidth - PredRound;
-  localparam int unsigned FeedbackWidth = SumWidth - FeedbackRound;
-  localparam int unsigned ErrorWidth = FeedbackWidth + 1;
-  localparam int unsigned PredictorSumWidth = ErrorWidth + 1;
+  // prediction error and pole
   localparam int unsigned DiffWidth = NotchWidth + 1;
   localparam int unsigned ShiftWidth = 4;
   localparam int unsigned MaxPoleShift = 12;
@@ -71,10 +61,6 @@ module cph_aj_blank
   localparam int unsigned HoldProductWidth = HoldTapWidth + HoldGainWidth;
   localparam int unsigned HoldRoundedWidth = HoldProductWidth - HoldGainFrac;
 
-  localparam logic signed [SumWidth-1:0] PredHalf = SumWidth'(1 << (PredRound - 1));
-  localparam logic signed [SumWidth-1:0] FeedbackHalf = SumWidth'(1 << (FeedbackRound - 1));
-  localparam logic signed [NotchWidth-1:0] SampleMax = {1'b0, {(NotchWidth - 1) {1'b1}}};
-  localparam logic signed [NotchWidth-1:0] SampleMin = {1'b1, {(NotchWidth - 1) {1'b0}}};
   localparam logic [EnvWidth-1:0] EnvMax = '1;
   localparam logic signed [EpsWidth-1:0] EpsUnit = EpsWidth'(1) << UnitSquare;
   localparam logic signed [EpsWidth-1:0] E20Max = EpsWidth'(1) << (EpsLimit - EpsShift);
@@ -90,21 +76,6 @@ module cph_aj_blank
   } entry_tag_t;
 
   typedef struct packed {
-    logic [NotchWidth-1:0] i;
-    logic [NotchWidth-1:0] q;
-  } magnitude_t;
-
-  typedef struct packed {
-    logic signed [FeedbackWidth-1:0] i;
-    logic signed [FeedbackWidth-1:0] q;
-  } feedback_t;
-
-  typedef struct packed {
-    logic signed [ErrorWidth-1:0] i;
-    logic signed [ErrorWidth-1:0] q;
-  } error_t;
-
-  typedef struct packed {
     logic signed [SquareWidth-1:0] i;
     logic signed [SquareWidth-1:0] q;
   } zero_square_t;
@@ -116,43 +87,6 @@ module cph_aj_blank
 
   function automatic logic [MagWidth-1:0] magnitude(logic signed [AdcWidth-1:0] value);
     return value[AdcWidth-1] ? MagWidth'(-value) : MagWidth'(value);
-  endfunction
-
-  function automatic logic [NotchWidth-1:0] wide_magnitude(logic signed [NotchWidth-1:0] value);
-    return value[NotchWidth-1] ? NotchWidth'(-value) : value;
-  endfunction
-
-  function automatic logic [NotchWidth-1:0] wide_envelope(magnitude_t value);
-    logic [NotchWidth-1:0] i_larger;
-    logic [NotchWidth-1:0] q_larger;
-    i_larger = value.i + (value.q >> 1);
-    q_larger = value.q + (value.i >> 1);
-    return (value.i >= value.q) ? i_larger : q_larger;
-  endfunction
-
-  function automatic logic signed [NotchWidth-1:0] saturate_sample(
-      logic signed [PredWideWidth-1:0] value);
-    if (value[PredWideWidth-1:NotchWidth-1] == '0 || value[PredWideWidth-1:NotchWidth-1] == '1) begin
-      return value[NotchWidth-1:0];
-    end
-    return value[PredWideWidth-1] ? SampleMin : SampleMax;
-  endfunction
-
-  function automatic logic signed [NotchWidth-1:0] round_tap(
-      logic signed [PredictorWidth-1:0] value);
-    logic signed [PredictorWidth-TapRound:0] rounded;
-    rounded = (PredictorWidth - TapRound + 1)'(value >>> TapRound) +
-        $signed((PredictorWidth - TapRound + 1)'(value[TapRound-1]));
-    return saturate_sample(PredWideWidth'(rounded));
-  endfunction
-
-  function automatic logic signed [PredictorWidth-1:0] saturate_predictor(
-      logic signed [PredictorSumWidth-1:0] value);
-    if (value[PredictorSumWidth-1:PredictorWidth-1] == '0 ||
-        value[PredictorSumWidth-1:PredictorWidth-1] == '1) begin
-      return value[PredictorWidth-1:0];
-    end
-    return {value[PredictorSumWidth-1], {(PredictorWidth - 1) {!value[PredictorSumWidth-1]}}};
   endfunction
 
   // step_q[s] is high in cycle a + 2 + s of accepted strobe a
@@ -319,17 +253,17 @@ module cph_aj_blank
   end
 
   // P2: prediction and the rounded product
-  logic signed [SumWidth-1:0] pred_sum_i;
-  logic signed [SumWidth-1:0] pred_sum_q;
-  logic signed [SumWidth-1:0] feedback_sum_i;
-  logic signed [SumWidth-1:0] feedback_sum_q;
-  notch_iq_t                  pred_q;
-  feedback_t                  feedback_q;
+  logic signed [RoundSumWidth-1:0] pred_sum_i;
+  logic signed [RoundSumWidth-1:0] pred_sum_q;
+  logic signed [RoundSumWidth-1:0] feedback_sum_i;
+  logic signed [RoundSumWidth-1:0] feedback_sum_q;
+  notch_iq_t                       pred_q;
+  feedback_t                       feedback_q;
 
-  assign pred_sum_i = SumWidth'(held_a_q) - SumWidth'(held_b_q) + PredHalf;
-  assign pred_sum_q = SumWidth'(product_a_q) + SumWidth'(product_b_q) + PredHalf;
-  assign feedback_sum_i = SumWidth'(held_a_q) - SumWidth'(held_b_q) + FeedbackHalf;
-  assign feedback_sum_q = SumWidth'(product_a_q) + SumWidth'(product_b_q) + FeedbackHalf;
+  assign pred_sum_i = RoundSumWidth'(held_a_q) - RoundSumWidth'(held_b_q) + PredHalf;
+  assign pred_sum_q = RoundSumWidth'(product_a_q) + RoundSumWidth'(product_b_q) + PredHalf;
+  assign feedback_sum_i = RoundSumWidth'(held_a_q) - RoundSumWidth'(held_b_q) + FeedbackHalf;
+  assign feedback_sum_q = RoundSumWidth'(product_a_q) + RoundSumWidth'(product_b_q) + FeedbackHalf;
 
   always_ff @(posedge clk_i) begin
     pred_q.i     <= saturate_sample(PredWideWidth'(pred_sum_i >>> PredRound));
@@ -366,8 +300,8 @@ module cph_aj_blank
   assign mag_q = magnitude(sample3.q);
 
   always_ff @(posedge clk_i) begin
-    error_magnitude_q.i <= wide_magnitude(prediction_error.i);
-    error_magnitude_q.q <= wide_magnitude(prediction_error.q);
+    error_magnitude_q.i <= sample_magnitude(prediction_error.i);
+    error_magnitude_q.q <= sample_magnitude(prediction_error.q);
     error_pass_q.i <= ErrorWidth'($signed({x3.i, TapRound'(0)})) - ErrorWidth'(feedback_q.i);
     error_pass_q.q <= ErrorWidth'($signed({x3.q, TapRound'(0)})) - ErrorWidth'(feedback_q.q);
     feedback3_q <= feedback_q;
@@ -389,7 +323,7 @@ module cph_aj_blank
 
   assign band4 = tag_q[4].band;
   assign cancel = first_i[band4].en && cfg_q[band4].ctrl.notch_en[0];
-  assign error_envelope = (RoundedEnvWidth'(wide_envelope(
+  assign error_envelope = (RoundedEnvWidth'(sample_envelope(
       error_magnitude_q
   )) + RoundedEnvWidth'(1 << (ErrorRound - 1))) >> ErrorRound;
   assign error_level = (error_envelope > RoundedEnvWidth'(EnvMax)) ? EnvMax :

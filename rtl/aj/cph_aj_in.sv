@@ -30,19 +30,7 @@ module cph_aj_in
   localparam logic signed [AdcWidth-1:0] AdcMin = {1'b1, {(AdcWidth - 1) {1'b0}}};
   localparam logic [4:0] DcShiftMin = 5'd8;
   localparam logic [4:0] DcShiftMax = 5'd24;
-  localparam logic [4:0] WindowMin = 5'd8;
-  localparam logic [4:0] WindowMax = 5'd24;
   localparam int unsigned PowerSumWidth = SquareWidth + 1 + int'(WindowMax);
-
-  function automatic logic [4:0] clamp_shift(logic [4:0] value, logic [4:0] low, logic [4:0] high);
-    if (value < low) begin
-      return low;
-    end
-    if (value > high) begin
-      return high;
-    end
-    return value;
-  endfunction
 
   function automatic logic is_clipped(logic signed [AdcWidth-1:0] value);
     return (value == AdcMin) || (value == AdcMax);
@@ -130,7 +118,7 @@ module cph_aj_in
   logic       window_last;
   logic       window_restart;
 
-  assign window_shift = clamp_shift(frame_ctrl_i.window_shift, WindowMin, WindowMax);
+  assign window_shift = clamp_window(frame_ctrl_i.window_shift);
   assign window_last = frame_ctrl_i.window_last;
   assign window_restart = frame_ctrl_i.window_restart;
 

@@ -21,9 +21,6 @@ module cph_aj_notch
   localparam int unsigned BaseDelay = 7;
   localparam int unsigned EventOffset = Latency + 1 - NotchLag;
 
-  localparam int unsigned CoefFrac = 16;
-  localparam int unsigned CoefRound = ZeroFrac - CoefFrac;
-
   typedef logic [1:0] position_t;
 
   typedef struct packed {
@@ -37,17 +34,6 @@ module cph_aj_notch
   localparam int unsigned TagWidth = $bits(tag_t);
   localparam band_t LastBand = band_t'(NumBands - 1);
   localparam position_t LastPosition = position_t'(NumSections - 1);
-
-  function automatic logic signed [ZeroProductWidth-1:0] round_coef(
-      logic signed [ZeroWidth-1:0] value);
-    logic signed [ZeroWidth-CoefRound:0] rounded;
-    rounded = (ZeroWidth - CoefRound + 1)'(value >>> CoefRound) +
-        $signed((ZeroWidth - CoefRound + 1)'(value[CoefRound-1]));
-    if (rounded[ZeroWidth-CoefRound] == rounded[ZeroWidth-CoefRound-1]) begin
-      return rounded[ZeroProductWidth-1:0];
-    end
-    return {rounded[ZeroWidth-CoefRound], {(ZeroProductWidth - 1) {!rounded[ZeroWidth-CoefRound]}}};
-  endfunction
 
   // section state, written back by the datapath only
   // The fields sit in flops rather than a register file, because they are written back at four

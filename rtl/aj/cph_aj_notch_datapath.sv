@@ -41,19 +41,7 @@ module cph_aj_notch_datapath
 
   localparam int unsigned Stages = 8;
 
-  // filter product and its two roundings
-  localparam int unsigned CoefFrac = 16;
-  localparam int unsigned CoefRound = ZeroFrac - CoefFrac;
-  localparam int unsigned TapRound = PredictorFrac - NotchFrac;
-  localparam int unsigned FilterProductWidth = ZeroProductWidth + NotchWidth;
-  localparam int unsigned FilterSumWidth = FilterProductWidth + 1;
-  localparam int unsigned RoundSumWidth = FilterSumWidth + 1;
-  localparam int unsigned PredRound = CoefFrac;
-  localparam int unsigned FeedbackRound = CoefFrac - TapRound;
-  localparam int unsigned PredWideWidth = RoundSumWidth - PredRound;
-  localparam int unsigned FeedbackWidth = RoundSumWidth - FeedbackRound;
-  localparam int unsigned ErrorWidth = FeedbackWidth + 1;
-  localparam int unsigned PredictorSumWidth = ErrorWidth + 1;
+  // error and gradient
   localparam int unsigned DiffWidth = NotchWidth + 1;
   localparam int unsigned GradientProductWidth = 2 * NotchWidth;
   localparam int unsigned GradientWidth = GradientProductWidth + 1;
@@ -94,11 +82,6 @@ module cph_aj_notch_datapath
   localparam int unsigned RatioFrac = 4;
   localparam int unsigned LevelWidth = EnvelopeWidth + RatioWidth;
 
-  localparam logic signed [RoundSumWidth-1:0] PredHalf = RoundSumWidth'(1 << (PredRound - 1));
-  localparam logic signed [RoundSumWidth-1:0] FeedbackHalf =
-      RoundSumWidth'(1 << (FeedbackRound - 1));
-  localparam logic signed [NotchWidth-1:0] SampleMax = {1'b0, {(NotchWidth - 1) {1'b1}}};
-  localparam logic signed [NotchWidth-1:0] SampleMin = {1'b1, {(NotchWidth - 1) {1'b0}}};
   localparam logic signed [StepWidth-1:0] StepMax = {1'b0, {(StepWidth - 1) {1'b1}}};
   localparam logic signed [E20Width-1:0] E20Max = E20Width'(1 << (EpsLimit - EpsShift));
   localparam logic signed [E20Width-1:0] E20Min = -E20Max;
@@ -130,16 +113,6 @@ module cph_aj_notch_datapath
   } squares_t;
 
   typedef struct packed {
-    logic signed [FeedbackWidth-1:0] i;
-    logic signed [FeedbackWidth-1:0] q;
-  } feedback_t;
-
-  typedef struct packed {
-    logic signed [ErrorWidth-1:0] i;
-    logic signed [ErrorWidth-1:0] q;
-  } error_t;
-
-  typedef struct packed {
     logic signed [GradientWidth-1:0] i;
     logic signed [GradientWidth-1:0] q;
   } gradient_t;
@@ -148,11 +121,6 @@ module cph_aj_notch_datapath
     logic signed [StepWidth-1:0] i;
     logic signed [StepWidth-1:0] q;
   } step_t;
-
-  typedef struct packed {
-    logic [NotchWidth-1:0] i;
-    logic [NotchWidth-1:0] q;
-  } magnitude_t;
 
   typedef struct packed {
     logic signed [HoldProductWidth-1:0] i;
@@ -211,44 +179,7 @@ module cph_aj_notch_datapath
     hold_products_t            hold_products;
   } visit_t;
 
-  // rounding and saturation
-
-  function automatic logic signed [ZeroProductWidth-1:0] round_coef(
-      logic signed [ZeroWidth-1:0] value);
-    logic signed [ZeroWidth-CoefRound:0] rounded;
-    rounded = (ZeroWidth - CoefRound + 1)'(value >>> CoefRound) +
-        $signed((ZeroWidth - CoefRound + 1)'(value[CoefRound-1]));
-    if (rounded[ZeroWidth-CoefRound] == rounded[ZeroWidth-CoefRound-1]) begin
-      return rounded[ZeroProductWidth-1:0];
-    end
-    return {rounded[ZeroWidth-CoefRound], {(ZeroProductWidth - 1) {!rounded[ZeroWidth-CoefRound]}}};
-  endfunction
-
-  function automatic logic signed [NotchWidth-1:0] saturate_sample(
-      logic signed [PredWideWidth-1:0] value);
-    if (value[PredWideWidth-1:NotchWidth-1] == '0 || value[PredWideWidth-1:NotchWidth-1] == '1) begin
-      return value[NotchWidth-1:0];
-    end
-    return value[PredWideWidth-1] ? SampleMin : SampleMax;
-  endfunction
-
-  function automatic logic signed [NotchWidth-1:0] round_tap(
-      logic signed [PredictorWidth-1:0] value);
-    logic signed [PredictorWidth-TapRound:0] rounded;
-    rounded = (PredictorWidth - TapRound + 1)'(value >>> TapRound) +
-        $signed((PredictorWidth - TapRound + 1)'(value[TapRound-1]));
-    return saturate_sample(PredWideWidth'(rounded));
-  endfunction
-
-  function automatic logic signed [PredictorWidth-1:0] saturate_predictor(
-      logic signed [PredictorSumWidth-1:0] value);
-    if (value[PredictorSumWidth-1:PredictorWidth-1] == '0 ||
-        value[PredictorSumWidth-1:PredictorWidth-1] == '1) begin
-      return value[PredictorWidth-1:0];
-    end
-    return {value[PredictorSumWidth-1], {(PredictorWidth - 1) {!value[PredictorSumWidth-1]}}};
-  endfunction
-
+  // zero step saturation and the leading one
   function automatic logic signed [StepWidth-1:0] saturate_step(
       logic signed [StepWideWidth-1:0] value);
     if (value[StepWideWidth-1:StepWidth-1] == '0 || value[StepWideWidth-1:StepWidth-1] == '1) begin
@@ -262,18 +193,6 @@ module cph_aj_notch_datapath
       return value[ZeroWidth-1:0];
     end
     return {value[StepWidth-1], {(ZeroWidth - 1) {!value[StepWidth-1]}}};
-  endfunction
-
-  function automatic logic [NotchWidth-1:0] magnitude(logic signed [NotchWidth-1:0] value);
-    return value[NotchWidth-1] ? NotchWidth'(-value) : value;
-  endfunction
-
-  function automatic logic [NotchWidth-1:0] envelope(magnitude_t value);
-    logic [NotchWidth-1:0] i_larger;
-    logic [NotchWidth-1:0] q_larger;
-    i_larger = value.i + (value.q >> 1);
-    q_larger = value.q + (value.i >> 1);
-    return (value.i >= value.q) ? i_larger : q_larger;
   endfunction
 
   function automatic logic [ShiftWidth-1:0] leading_one(logic [NotchWidth-1:0] value);
@@ -334,10 +253,10 @@ module cph_aj_notch_datapath
     s0_d.coef.q         = round_coef(state_i.z.q);
     s0_d.t16.i          = round_tap(state_i.t.i);
     s0_d.t16.q          = round_tap(state_i.t.q);
-    s0_d.t2_magnitude.i = magnitude(state_i.t2.i);
-    s0_d.t2_magnitude.q = magnitude(state_i.t2.q);
-    s0_d.v1_magnitude.i = magnitude(state_i.v1.i);
-    s0_d.v1_magnitude.q = magnitude(state_i.v1.q);
+    s0_d.t2_magnitude.i = sample_magnitude(state_i.t2.i);
+    s0_d.t2_magnitude.q = sample_magnitude(state_i.t2.q);
+    s0_d.v1_magnitude.i = sample_magnitude(state_i.v1.i);
+    s0_d.v1_magnitude.q = sample_magnitude(state_i.v1.q);
   end
 
   // S1: the ten products, regressor and error envelopes, bound and dwell
@@ -361,8 +280,8 @@ module cph_aj_notch_datapath
     s1_d.squares.i = SquareWidth'(s1_q.coef.i) * SquareWidth'(s1_q.coef.i);
     s1_d.squares.q = SquareWidth'(s1_q.coef.q) * SquareWidth'(s1_q.coef.q);
 
-    s1_d.t2_envelope = envelope(s1_q.t2_magnitude);
-    s1_d.v1_envelope = envelope(s1_q.v1_magnitude);
+    s1_d.t2_envelope = sample_envelope(s1_q.t2_magnitude);
+    s1_d.v1_envelope = sample_envelope(s1_q.v1_magnitude);
 
     // one's complement of 2^32 + 2^(30 - m), so that the bound test is the sign of one sum
     s1_d.bound = ~((BoundWidth'(1) << UnitSquare) |
@@ -428,8 +347,8 @@ module cph_aj_notch_datapath
       s3_d.v.q =
           saturate_sample(PredWideWidth'(DiffWidth'(s3_q.in.sample.q) - DiffWidth'(s3_q.pred.q)));
     end
-    s3_d.u_magnitude.i = magnitude(s3_d.u.i);
-    s3_d.u_magnitude.q = magnitude(s3_d.u.q);
+    s3_d.u_magnitude.i = sample_magnitude(s3_d.u.i);
+    s3_d.u_magnitude.q = sample_magnitude(s3_d.u.q);
 
     s3_d.error.i = ErrorWidth'($signed({s3_d.u.i, TapRound'(0)})) - ErrorWidth'(s3_q.feedback.i);
     s3_d.error.q = ErrorWidth'($signed({s3_d.u.q, TapRound'(0)})) - ErrorWidth'(s3_q.feedback.q);
@@ -485,12 +404,12 @@ module cph_aj_notch_datapath
     e20_square = SquareWidth'($signed(s4_q.e20)) * SquareWidth'($signed(s4_q.e20));
     s4_d.e2 = E2Width'(e20_square >> UnitFrac);
 
-    s4_d.v_magnitude.i = magnitude(s4_q.v.i);
-    s4_d.v_magnitude.q = magnitude(s4_q.v.q);
+    s4_d.v_magnitude.i = sample_magnitude(s4_q.v.i);
+    s4_d.v_magnitude.q = sample_magnitude(s4_q.v.q);
 
     // ain + ((e << 12) - ain) >>> p is formed as ((e << 12) + ain (2^p - 1)) >> p, so that each
     // envelope update takes one add here and one in the next stage
-    s4_d.u_envelope = envelope(s4_q.u_magnitude);
+    s4_d.u_envelope = sample_envelope(s4_q.u_magnitude);
     s4_d.ain_weighted = (EnvSumWidth'(s4_q.state.ain) << s4_q.pow_shift) -
         EnvSumWidth'(s4_q.state.ain);
 
@@ -531,7 +450,7 @@ module cph_aj_notch_datapath
     s5_d.e3 = E3Width'(e3_product >>> UnitFrac);
     s5_d.e2_term = (s5_q.e2 + (s5_q.e2 << 1)) >> E2TermShift;
 
-    s5_d.v_envelope = envelope(s5_q.v_magnitude);
+    s5_d.v_envelope = sample_envelope(s5_q.v_magnitude);
     s5_d.aout_weighted = (EnvSumWidth'(s5_q.state.aout) << s5_q.pow_shift) -
         EnvSumWidth'(s5_q.state.aout);
   end

@@ -121,6 +121,88 @@ package cph_aj_pkg;
     index_t index;
   } notch_event_t;
 
+  // predictor filter arithmetic, common to the notch sections and the blanker
+  localparam int unsigned CoefFrac = 16;
+  localparam int unsigned CoefRound = ZeroFrac - CoefFrac;
+  localparam int unsigned TapRound = PredictorFrac - NotchFrac;
+  localparam int unsigned FilterProductWidth = ZeroProductWidth + NotchWidth;
+  localparam int unsigned RoundSumWidth = FilterProductWidth + 2;
+  localparam int unsigned PredRound = CoefFrac;
+  localparam int unsigned FeedbackRound = CoefFrac - TapRound;
+  localparam int unsigned PredWideWidth = RoundSumWidth - PredRound;
+  localparam int unsigned FeedbackWidth = RoundSumWidth - FeedbackRound;
+  localparam int unsigned ErrorWidth = FeedbackWidth + 1;
+  localparam int unsigned PredictorSumWidth = ErrorWidth + 1;
+
+  localparam logic signed [RoundSumWidth-1:0] PredHalf = RoundSumWidth'(1 << (PredRound - 1));
+  localparam logic signed [RoundSumWidth-1:0] FeedbackHalf =
+      RoundSumWidth'(1 << (FeedbackRound - 1));
+  localparam logic signed [NotchWidth-1:0] SampleMax = {1'b0, {(NotchWidth - 1) {1'b1}}};
+  localparam logic signed [NotchWidth-1:0] SampleMin = {1'b1, {(NotchWidth - 1) {1'b0}}};
+
+  typedef struct packed {
+    logic signed [FeedbackWidth-1:0] i;
+    logic signed [FeedbackWidth-1:0] q;
+  } feedback_t;
+
+  typedef struct packed {
+    logic signed [ErrorWidth-1:0] i;
+    logic signed [ErrorWidth-1:0] q;
+  } error_t;
+
+  typedef struct packed {
+    logic [NotchWidth-1:0] i;
+    logic [NotchWidth-1:0] q;
+  } magnitude_t;
+
+  function automatic logic signed [ZeroProductWidth-1:0] round_coef(
+      logic signed [ZeroWidth-1:0] value);
+    logic signed [ZeroWidth-CoefRound:0] rounded;
+    rounded = (ZeroWidth - CoefRound + 1)'(value >>> CoefRound) +
+        $signed((ZeroWidth - CoefRound + 1)'(value[CoefRound-1]));
+    if (rounded[ZeroWidth-CoefRound] == rounded[ZeroWidth-CoefRound-1]) begin
+      return rounded[ZeroProductWidth-1:0];
+    end
+    return {rounded[ZeroWidth-CoefRound], {(ZeroProductWidth - 1) {!rounded[ZeroWidth-CoefRound]}}};
+  endfunction
+
+  function automatic logic signed [NotchWidth-1:0] saturate_sample(
+      logic signed [PredWideWidth-1:0] value);
+    if (value[PredWideWidth-1:NotchWidth-1] == '0 || value[PredWideWidth-1:NotchWidth-1] == '1) begin
+      return value[NotchWidth-1:0];
+    end
+    return value[PredWideWidth-1] ? SampleMin : SampleMax;
+  endfunction
+
+  function automatic logic signed [NotchWidth-1:0] round_tap(
+      logic signed [PredictorWidth-1:0] value);
+    logic signed [PredictorWidth-TapRound:0] rounded;
+    rounded = (PredictorWidth - TapRound + 1)'(value >>> TapRound) +
+        $signed((PredictorWidth - TapRound + 1)'(value[TapRound-1]));
+    return saturate_sample(PredWideWidth'(rounded));
+  endfunction
+
+  function automatic logic signed [PredictorWidth-1:0] saturate_predictor(
+      logic signed [PredictorSumWidth-1:0] value);
+    if (value[PredictorSumWidth-1:PredictorWidth-1] == '0 ||
+        value[PredictorSumWidth-1:PredictorWidth-1] == '1) begin
+      return value[PredictorWidth-1:0];
+    end
+    return {value[PredictorSumWidth-1], {(PredictorWidth - 1) {!value[PredictorSumWidth-1]}}};
+  endfunction
+
+  function automatic logic [NotchWidth-1:0] sample_magnitude(logic signed [NotchWidth-1:0] value);
+    return value[NotchWidth-1] ? NotchWidth'(-value) : value;
+  endfunction
+
+  function automatic logic [NotchWidth-1:0] sample_envelope(magnitude_t value);
+    logic [NotchWidth-1:0] i_larger;
+    logic [NotchWidth-1:0] q_larger;
+    i_larger = value.i + (value.q >> 1);
+    q_larger = value.q + (value.i >> 1);
+    return (value.i >= value.q) ? i_larger : q_larger;
+  endfunction
+
   // gain
   localparam int unsigned GainWidth = 8;
   localparam logic [GainWidth-1:0] GainMantissa[16] = '{
@@ -186,6 +268,24 @@ package cph_aj_pkg;
       mag_threshold: 3'd4,
       target: 8'd41
   };
+
+  // statistics window, as a shift of the sample count
+  localparam logic [4:0] WindowMin = 5'd8;
+  localparam logic [4:0] WindowMax = 5'd24;
+
+  function automatic logic [4:0] clamp_shift(logic [4:0] value, logic [4:0] low, logic [4:0] high);
+    if (value < low) begin
+      return low;
+    end
+    if (value > high) begin
+      return high;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [4:0] clamp_window(logic [4:0] value);
+    return clamp_shift(value, WindowMin, WindowMax);
+  endfunction
 
   // frame control from the register block, valid from the cycle after frame_i
   typedef struct packed {

@@ -32,8 +32,6 @@ module cph_aj_quant
   localparam int unsigned OutPowerWidth = 2 * OutWidth;
   localparam int unsigned OutSumWidth = 32;
   localparam logic [3:0] GainWindowMin = 4'd7;
-  localparam logic [4:0] WindowMin = 5'd8;
-  localparam logic [4:0] WindowMax = 5'd24;
   localparam int unsigned NotchSumWidth = SquareWidth + 1 + int'(WindowMax);
   localparam logic [4:0] NotchMeanShift = 5'd6;
   localparam logic signed [OutWidth-1:0] OutMax = {1'b0, {(OutWidth - 1) {1'b1}}};
@@ -92,8 +90,7 @@ module cph_aj_quant
   logic       window_last;
   logic       window_restart;
 
-  assign window_shift = (frame_ctrl_i.window_shift < WindowMin) ? WindowMin :
-      (frame_ctrl_i.window_shift > WindowMax) ? WindowMax : frame_ctrl_i.window_shift;
+  assign window_shift = clamp_window(frame_ctrl_i.window_shift);
   assign window_last = frame_ctrl_i.window_last;
   assign window_restart = frame_ctrl_i.window_restart;
 

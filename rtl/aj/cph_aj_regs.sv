@@ -32,8 +32,6 @@ module cph_aj_regs
     input  index_t                                           out_count_i
 );
 
-  localparam logic [4:0] WindowMin = 5'd8;
-  localparam logic [4:0] WindowMax = 5'd24;
   localparam logic [4:0] WindowReset = 5'd16;
   localparam int unsigned PositionWidth = int'(WindowMax);
   localparam int unsigned TimerWidth = $clog2(StatsLatchCycles);
@@ -70,16 +68,6 @@ module cph_aj_regs
     zero_t                 z;
     index_t                index;
   } event_record_t;
-
-  function automatic logic [4:0] clamp_window(logic [4:0] value);
-    if (value < WindowMin) begin
-      return WindowMin;
-    end
-    if (value > WindowMax) begin
-      return WindowMax;
-    end
-    return value;
-  endfunction
 
   function automatic logic [31:0] extend_zero(logic signed [ZeroWidth-1:0] value);
     return 32'(value);
