@@ -102,6 +102,15 @@ class Scenario:
         return self.strobes[n] + 1 + chan % NUM_SLOTS
 
 
+def loop_scenario(seed, samples, manual=()):
+    """Every channel open on a 31-chip C/A code and in loop mode, and the model's run of it."""
+    sc = Scenario(seed=seed, samples=samples, manual=manual)
+    for chan in range(CHANS):
+        sc.events.append(open_event(sc.rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
+        sc.events.append(Event(40 + chan, "cmd", chan, OP_LOOPS_ON))
+    return sc, sc.model()
+
+
 async def reset(dut):
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     for name in ("strobe_i", "l1_i", "l2_i", "l5_i", "tic_i", "cmd_valid_i", "cmd_i", "post_i",
@@ -542,12 +551,7 @@ async def test_take_racing_dump(dut):
 async def test_two_readers(dut):
     """Record and loop reads of one entry in one cycle, and dumps landing while a record is read."""
     manual = {1, 5, 11, 16}
-    sc = Scenario(seed=97, samples=2400, manual=manual)
-    rng = sc.rng
-    for chan in range(CHANS):
-        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
-        sc.events.append(Event(40 + chan, "cmd", chan, OP_LOOPS_ON))
-    probe = sc.model()
+    sc, probe = loop_scenario(seed=97, samples=2400, manual=manual)
 
     # a take reads the pending record while the next dump lands 1 to 7 cycles after it starts
     planned = []
@@ -574,12 +578,7 @@ async def test_two_readers(dut):
 async def test_loop_dump_skipped(dut):
     """Loop channels that dump again before the loops take them are queued once and read newest."""
     held = {2, 7, 9, 14}
-    sc = Scenario(seed=113, samples=2400)
-    rng = sc.rng
-    for chan in range(CHANS):
-        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
-        sc.events.append(Event(40 + chan, "cmd", chan, OP_LOOPS_ON))
-    probe = sc.model()
+    sc, probe = loop_scenario(seed=113, samples=2400)
 
     # Each held channel dumps four times in its first window, which ends between two dumps, and
     # its second window ends in the cycle before a dump is written, so the take meets that dump.
@@ -614,12 +613,7 @@ async def test_loop_dump_skipped(dut):
 async def test_loop_queued_once_across_loops_off_on(dut):
     """A loop channel that waits for the loops stays queued once when LOOPS turns it off and on."""
     held = {3, 8, 11, 16}
-    sc = Scenario(seed=131, samples=1800)
-    rng = sc.rng
-    for chan in range(CHANS):
-        sc.events.append(open_event(rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
-        sc.events.append(Event(40 + chan, "cmd", chan, OP_LOOPS_ON))
-    probe = sc.model()
+    sc, probe = loop_scenario(seed=131, samples=1800)
 
     # The loops take nothing of each held channel from after its second dump to after its seventh,
     # so its third dump waits. Loop mode is turned off between its third and fourth dumps and on
