@@ -33,14 +33,8 @@ async def test_rtl_matches_model(dut, name):
         commands = [Command(now + SETUP_CYCLES + 2 * k, addr, data) for k, (addr, data) in enumerate(writes)]
     start = now + 2 * SETUP_CYCLES + 2 * len(commands)
     run = bench.prepare(adc_i, adc_q, bench.schedule(MATCH_FRAMES), start, commands)
-    await bench.arm(run)
-    await bench.finish(run)
-
-    expected = bench.expect(run)
     problems = []
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
-    bench.check_tb(problems)
+    expected = await bench.play_and_check(run, problems)
     engaged = np.count_nonzero(expected.engaged[:, case.band])
     dut._log.info("%s: %d output samples compared, %d frames with a section engaged, %d blanker runs "
                   "past max_run", name, len(run.out_words), engaged, len(expected.continuous))

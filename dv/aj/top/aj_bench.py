@@ -632,6 +632,18 @@ class Bench:
                 problems.append(f"access {cmd.addr:#x} planned at {cmd.cycle}: setup {cmd.setup}, "
                                 f"access {cmd.done}")
 
+    async def play_and_check(self, run, problems, tb=True):
+        """Play a prepared run, add the problems of its accesses, outputs and, with `tb`, the testbench
+        assertions, and return the model's results."""
+        await self.arm(run)
+        await self.finish(run)
+        expected = self.expect(run)
+        self.check_commands(run.commands, problems)
+        self.check_outputs(run, expected, problems)
+        if tb:
+            self.check_tb(problems)
+        return expected
+
     def check_tb(self, problems):
         errors = int(self.dut.check_errors.value)
         if errors:

@@ -152,18 +152,12 @@ async def blank_run(bench, fields_by_band, signals, quiet_signals, pulses_by_ban
 async def play_and_match(bench, run, *checks):
     """Play the run and match outputs, statistics, live reads, the given checks and the testbench
     assertions with the model; returns the model's results."""
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-
     mismatches = []
-    bench.check_commands(run.commands, mismatches)
-    bench.check_outputs(run, expected, mismatches)
+    expected = await bench.play_and_check(run, mismatches)
     check_stats(run, expected, mismatches)
     check_live_reads(run, expected, mismatches)
     for check in checks:
         check(run, expected, mismatches)
-    bench.check_tb(mismatches)
     for problem in mismatches[:20]:
         bench.log.error(problem)
     if mismatches:

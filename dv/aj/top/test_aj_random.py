@@ -97,12 +97,7 @@ async def random_run(dut, seed):
                 reads += event_reads(band, section, latch + 6)
     commands = place(fixed, reads)
     run = bench.prepare(adc_i, adc_q, gaps, start, commands)
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
+    expected = await bench.play_and_check(run, problems)
     check_stats(run, expected, problems)
     check_live_reads(run, expected, problems)
     status_problems(run, expected, enable, problems)
@@ -119,7 +114,6 @@ async def random_run(dut, seed):
                    f"{len(expected.stats)} sets, {len(expected.events)} events, "
                    f"{len(expected.continuous)} blanker runs at max_run, "
                    f"{sum(1 for c in fixed if c.addr == REG['COMMIT'])} commits")
-    bench.check_tb(problems)
     check(problems, bench.log)
 
 

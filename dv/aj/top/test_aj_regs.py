@@ -225,15 +225,11 @@ async def test_out_index(dut):
         commands.append(Command(at, REG["OUT_INDEX_LO"], write=False, tag=k + 1))
         commands.append(Command(at + 2, REG["OUT_INDEX_HI"], write=False, tag=0))
     run = bench.prepare(adc_i, adc_q, gaps, start, commands)
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-    bench.check_commands(run.commands, problems)
+    await bench.play_and_check(run, problems, tb=False)
     for cmd in run.commands:
         if cmd.rdata != cmd.tag or cmd.pslverr:
             problems.append(f"{cmd.addr:#x} read in cycle {cmd.done}: {cmd.rdata}, expected {cmd.tag}")
     if await bench.read(REG["OUT_INDEX_LO"]) != count or await bench.read(REG["OUT_INDEX_HI"]) != 0:
         problems.append("OUT_INDEX after the run")
-    bench.check_outputs(run, expected, problems)
     bench.check_tb(problems)
     check(problems, bench.log)

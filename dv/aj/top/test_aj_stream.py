@@ -28,13 +28,8 @@ def direct_output(adc_i, adc_q, gain):
 async def run_and_check(bench, adc_i, adc_q, gaps, start, commands):
     """Run the commands over the samples and check the accesses, the outputs and the bench."""
     run = bench.prepare(adc_i, adc_q, gaps, start, commands)
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
     problems = []
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
-    bench.check_tb(problems)
+    await bench.play_and_check(run, problems)
     check(problems, bench.log)
 
 
@@ -332,12 +327,8 @@ async def test_stats_ready_collision(dut):
             commands.append(Command(latches[k] + offset - 1, REG["STATS_SEQ"], write=False,
                                     tag=("seq", k, offset)))
     run = bench.prepare(adc_i, adc_q, gaps, start, commands)
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
     problems = []
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
+    expected = await bench.play_and_check(run, problems)
     if [s.frame for s in expected.stats] != [255, 511, 767, 1023]:
         problems.append(f"window ends at frames {[s.frame for s in expected.stats]}")
     for cmd in run.commands:
@@ -358,7 +349,6 @@ async def test_stats_ready_collision(dut):
     rises = [c for c, level in run.irq_changes if level]
     if not rises or rises[0] != latches[0] + 1:
         problems.append(f"irq rose in cycle {rises[:1]}, expected {latches[0] + 1}, the cycle after the latch")
-    bench.check_tb(problems)
     check(problems, bench.log)
 
 
@@ -422,16 +412,12 @@ async def test_stats_sets(dut):
         commands.append(Command(latch + 100, REG["STATUS"], write=False, tag=("status", k)))
         commands.append(Command(latch + 102, REG["STATUS"], 0x3F))
     run = bench.prepare(adc_i, adc_q, gaps, start, commands)
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
     problems = []
+    expected = await bench.play_and_check(run, problems)
     frames = [s.frame for s in expected.stats]
     want = [255, 511, 767, 1023, 1279] + [1401 + 512 * k - 1 for k in range(1, 6) if 1400 + 512 * k <= count]
     if frames != want:
         problems.append(f"windows end at frames {frames}, expected {want}")
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
     check_stats(run, expected, problems)
     for cmd in run.commands:
         if isinstance(cmd.tag, tuple) and cmd.tag[0] == "status":
@@ -442,7 +428,6 @@ async def test_stats_sets(dut):
                                 f"(1, {int(stats.blank_frac)})")
     if not any(s.blank_frac for s in expected.stats) or all(s.blank_frac for s in expected.stats):
         problems.append("BLANK_FRAC is not exercised both ways")
-    bench.check_tb(problems)
     check(problems, bench.log)
 
 
@@ -467,16 +452,11 @@ async def test_restart_while_latching(dut):
     latches = latch_cycles(planned)
     commands = restart + stats_commands(latches)
     run = bench.prepare(adc_i, adc_q, gaps, start, commands)
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
     problems = []
+    expected = await bench.play_and_check(run, problems)
     if not expected.stats or expected.stats[0].frame != 255:
         problems.append(f"the model latched no set at frame 255: {[s.frame for s in expected.stats]}")
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
     check_stats(run, expected, problems)
-    bench.check_tb(problems)
     check(problems, bench.log)
 
 def check_live_reads(run, expected, problems):
@@ -519,14 +499,9 @@ async def run_with_event_reads(bench, adc_i, adc_q, gaps, start, planned, proble
     """Run with every statistics set and the registers of each planned event read, then check all."""
     fixed = stats_commands(latch_cycles(planned))
     run = bench.prepare(adc_i, adc_q, gaps, start, place(fixed, reads_after_events(planned)))
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
+    expected = await bench.play_and_check(run, problems)
     check_stats(run, expected, problems)
     check_live_reads(run, expected, problems)
-    bench.check_tb(problems)
     check(problems, bench.log)
 
 
@@ -551,11 +526,7 @@ async def test_events(dut):
         problems.append(f"{len(planned.events)} events in the stimulus, too few or no release")
     reads = reads_after_events(planned)
     run = bench.prepare(adc_i, adc_q, gaps, start, place([], reads))
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
+    expected = await bench.play_and_check(run, problems)
     check_live_reads(run, expected, problems)
     # each event was read alone, so every record was seen
     for event in expected.events:
@@ -564,7 +535,6 @@ async def test_events(dut):
                 and c.tag[3] == "EVENT_INDEX_LO" and c.done >= cycle and c.rdata == event.index & 0xFFFFFFFF]
         if not seen:
             problems.append(f"event at frame {event.frame} (band {event.band} section {event.section}) never read")
-    bench.check_tb(problems)
     check(problems, bench.log)
 
 
@@ -660,13 +630,8 @@ async def test_pulses_on_an_engaged_notch(dut):
 
     latches = latch_cycles(planned)
     run = bench.prepare(adc_i, adc_q, gaps, start, stats_commands(latches))
-    await bench.arm(run)
-    await bench.finish(run)
-    expected = bench.expect(run)
-    bench.check_commands(run.commands, problems)
-    bench.check_outputs(run, expected, problems)
+    expected = await bench.play_and_check(run, problems)
     check_stats(run, expected, problems)
-    bench.check_tb(problems)
     check(problems, bench.log)
 
 
