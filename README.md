@@ -116,9 +116,9 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 Release 1.0 is not claimed yet. The block has every feature of the specification, and the reduced
 netlist of this revision passes the gate-level checks. A release also needs a passing layout of every
 unit from one config and SDC and a pass of `make sta-top` on those layouts, which times the paths
-between the units. On this revision `cph_code`, `cph_acq`, `cph_meas` and `cph_host` have passing
-layouts, `cph_loop` has no finished layout, and `cph_corr` and `cph_fe`
-were not laid out, so `make sta-top` has not run (see known issues).
+between the units. On this revision `cph_code`, `cph_acq`, `cph_loop`, `cph_meas` and `cph_host` have
+passing layouts, while `cph_corr` and `cph_fe` have none, so `make sta-top` has not run (see known
+issues).
 
 ## Measured results
 
@@ -139,7 +139,8 @@ were not laid out, so `make sta-top` has not run (see known issues).
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`) on the third attempt; the first, at the block's 30 ps, missed hold by 15.0 ps at BC on the write data of the snapshot macros, and the second, at 70 ps, reached the hold buffer limit in clock-tree synthesis | `make pnr` (`pnr-cph_acq`) |
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC) | `make pnr` (`pnr-cph_host`) |
-| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr`, `cph_fe` and `cph_loop` have no finished layout of this revision | `make sta-top` |
+| layout, `cph_loop` at one engine | same | 33,607 cells, 0 unrouted nets, 0 DRC violations, setup slack +549.7 ps (WC) and +858.5 ps (BC), hold slack +54.7 ps (WC) and +24.0 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`) on the second attempt; the first, at the block's 2 um, left a channel too narrow for the power straps (PDN-0179) | `make pnr` (`pnr-cph_loop`) |
+| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr` and `cph_fe` have no finished layout of this revision | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (3,441 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (902 s), on the reduced netlist (162,796 cells) of this revision; its RTL form with unwritten words unknown passes (165 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.3% of lines and 98.5% of branches over the engine and the anti-jam block, 60 of 60 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
@@ -219,7 +220,7 @@ no-interference cases use the reset values.
 | CW at J/N 40 dB and pulse pairs at 60 dB on L5 | at most 2.5 dB, notch engaged through every blank | 1.63 dB, section 0 engaged through every measured dump, no event after settling | model | `make test`, `dv/aj/targets` test_cw_and_pulses |
 | notch shift, 1-chip spacing | within 10% or 1 ns of the prediction | engine: 88.5 ns against 64.5 ns (C/A, 0.5 MHz) and -2.22 ns against 0.40 ns (C/A, 2 MHz) (missed, cause in known issues); model: 91.0 ns against 64.5 ns (C/A, 0.5 MHz, missed), -0.52 ns against 0.40 ns (C/A, 2 MHz) and -2.76 ns against -2.20 ns (L5, 1 MHz) | RTL with the engine, model | `make test`, `dv/aj/system` test_notch_shift_500khz, test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model |
 | tracking through a CW at J/N 40 dB on L1 | lock held, reported C/N0 against the interference-free channel | lock held on every TIC outside the switch-on, 0.36 dB (0.5 MHz) and -0.13 dB (2 MHz) | RTL with the engine | `make test`, `dv/aj/system` test_track_through_cw |
-| synthesis of the anti-jam block | 360 MHz at the slow corner | 135,606 cells, 18,240 µm² (notch 61,146, blank 33,743, regs 15,293, quant 14,381, in 11,038), worst setup slack +368.5 ps at WC before `repair_design` and +885.3 ps after, +1,486.0 ps at BC, before placement; the unit-gain hold added about 27,000 cells to the blanker and the notch; run on the revision before the blanker's start-up fix (a 4-bit frame counter and a gate on the blank flag), not again on this one | RTL | `make synth-aj` |
+| synthesis of the anti-jam block | 360 MHz at the slow corner | 136,733 cells, 18,331 µm² (notch 61,146, blank 34,149, regs 15,483, quant 14,979, in 10,971), worst setup slack +42.0 ps at WC before `repair_design` (an APB input through an unbuffered fanout into the read data register) and +927.7 ps after, +1,424.5 ps at BC, before placement | RTL | `make synth-aj` |
 | RTL against the model | every output sample of every case | 32 cases of 20,000 samples, all bit-exact | RTL | `make test`, `dv/aj/targets` test_rtl_matches_model |
 
 The system test runs `cph_aj_top` into `cph_top` for 200,000 samples (about 200 s of simulation after a
@@ -234,8 +235,7 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_loop` at one engine has no finished layout (`make pnr-cph_loop`) | the first run stopped in floorplanning: with the block's macro halo of 2 um two RAM macros were placed 0.5 um apart beyond their halos, a channel too narrow for the power straps (PDN-0179). With a halo of 4 um (`CPH_PNR_HALO_cph_loop` in `syn/config_pnr.mk`) the second run passed floorplanning, placement and clock-tree synthesis and was still in detailed routing when this revision was made |
-| `cph_fe` has no layout of this revision | its RTL is unchanged, but its SDC now bounds `time_mark_i` by a maximum and a minimum delay, and no run was made; the machine runs one or two layouts at a time, and this revision gave the runs to the units whose RTL or parameters changed |
+| `cph_fe` has no layout of this revision | its RTL is unchanged, but its SDC now bounds `time_mark_i` by a maximum and a minimum delay. The run of this revision passed placement, clock-tree synthesis and global routing (44,104 nets, no overflow) and was stopped 17 minutes into detailed routing, at 20% of the first pass with no violation, because it had grown to 9.8 GB beside the loop unit's detailed routing (12.2 GB) and the machine had under 1 GB left. The machine holds one such run at a time, and the correlator's run took the rest of this revision's time |
 | `cph_corr` at one engine has no layout of this revision | no run was made on this revision, because a unit with register-file macros takes about 10 GB in detailed routing and the runs went to the other units. The last run, on an earlier revision, passed clock-tree synthesis with 3,120 hold buffers and no setup violation and was still in detailed routing (7,970 violations after the first pass) when it was stopped |
 | `make sta-top` has not run | it needs a passing layout of every unit of this revision; its mechanics were checked only on the synthesized unit netlists with ideal clocks, where the unbuffered reset and enable nets give large negative setup slack, so no figure of that run is a result |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
