@@ -102,10 +102,13 @@ folder where the row says `all`), and the rows share the compiled Verilator runt
 a file in `dv/mutants/equiv` is proved equivalent by yosys-abc `dsec` on both sides of the unit from
 any common power-up state.
 
-One `.ci/run` of this revision from a fresh clone with an empty HOME took 38 minutes (2,304 s) on
-eight cores: 343 tests passed with 19 expected failures, every proof passed, and the 60 planted
-faults took 480 s. The machine was not idle. Layouts, a full-size synthesis and a gate-level
-simulation ran beside it and kept the load average between 12 and 20.
+One `.ci/run` of this revision from a fresh clone with an empty HOME took 43 minutes (2,565 s) on
+eight cores: 346 tests passed with 19 expected failures, every proof passed, and the 60 planted
+faults took 619 s. It ran on the code before two refactors that changed only test code (a helper
+for three mailbox tests and one run method of the anti-jam bench). A second run on the final code
+passed lint, elaboration, every proof and every test (346 passed, 19 expected failures, the same
+coverage and 61 of 61 cover points), and was stopped during the planted faults at the end of this
+revision's time. A layout run kept the machine busy beside both.
 
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
@@ -116,9 +119,8 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 Release 1.0 is not claimed yet. The block has every feature of the specification, and the reduced
 netlist of this revision passes the gate-level checks. A release also needs a passing layout of every
 unit from one config and SDC and a pass of `make sta-top` on those layouts, which times the paths
-between the units. On this revision `cph_code`, `cph_acq`, `cph_loop`, `cph_meas` and `cph_host` have
-passing layouts, while `cph_corr` and `cph_fe` have none, so `make sta-top` has not run (see known
-issues).
+between the units. On this revision every unit but `cph_fe` has a passing layout, so `make sta-top`
+has not run (see known issues).
 
 ## Measured results
 
@@ -140,11 +142,12 @@ issues).
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC) | `make pnr` (`pnr-cph_host`) |
 | layout, `cph_loop` at one engine | same | 33,607 cells, 0 unrouted nets, 0 DRC violations, setup slack +549.7 ps (WC) and +858.5 ps (BC), hold slack +54.7 ps (WC) and +24.0 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`) on the second attempt; the first, at the block's 2 um, left a channel too narrow for the power straps (PDN-0179) | `make pnr` (`pnr-cph_loop`) |
-| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr` and `cph_fe` have no finished layout of this revision | `make sta-top` |
+| layout, `cph_corr` at one engine | same | 38,735 cells (2,846 of them in its code generator), 0 unrouted nets, 0 DRC violations, setup slack +413.1 ps (WC) and +1,215.2 ps (BC), hold slack +62.5 ps (WC) and +15.2 ps (BC), at 30% utilization with a 4 um macro halo (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`) on the third attempt; at the block's 40% detailed placement found no site for 50 cells between the register-file macros, and at 30% alone two macros left a channel too narrow for the power straps | `make pnr` (`pnr-cph_corr`) |
+| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_fe` has no finished layout of this revision | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (3,441 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (902 s), on the reduced netlist (162,796 cells) of this revision; its RTL form with unwritten words unknown passes (165 s) | `make gate`, `make gate-rtl` |
-| coverage | 90% of lines and branches, every cover point of the test plans | 99.3% of lines and 98.5% of branches over the engine and the anti-jam block, 60 of 60 cover points, from the `make test` runs | `make coverage` |
+| coverage | 90% of lines and branches, every cover point of the test plans | 99.3% of lines and 98.5% of branches over the engine and the anti-jam block, 61 of 61 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
-| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 480 s inside the CI run | `make mutants` |
+| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 619 s inside the CI run | `make mutants` |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
@@ -235,8 +238,7 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_fe` has no layout of this revision | its RTL is unchanged, but its SDC now bounds `time_mark_i` by a maximum and a minimum delay. The run of this revision passed placement, clock-tree synthesis and global routing (44,104 nets, no overflow) and was stopped 17 minutes into detailed routing, at 20% of the first pass with no violation, because it had grown to 9.8 GB beside the loop unit's detailed routing (12.2 GB) and the machine had under 1 GB left. The machine holds one such run at a time, and the correlator's run took the rest of this revision's time |
-| `cph_corr` at one engine has no layout of this revision | no run was made on this revision, because a unit with register-file macros takes about 10 GB in detailed routing and the runs went to the other units. The last run, on an earlier revision, passed clock-tree synthesis with 3,120 hold buffers and no setup violation and was still in detailed routing (7,970 violations after the first pass) when it was stopped |
+| `cph_fe` has no layout of this revision | its RTL is unchanged, but its SDC now bounds `time_mark_i` by a maximum and a minimum delay. The run of this revision passed placement, clock-tree synthesis and global routing (44,104 nets, no overflow) and was stopped 17 minutes into detailed routing, at 20% of the first pass with no violation, because it had grown to 9.8 GB beside the loop unit's detailed routing (12.2 GB) and the machine had under 1 GB left. The machine holds one such run at a time, and the correlator's run took the rest of this revision's time, so `cph_fe` has had no finished layout since its SDC changed |
 | `make sta-top` has not run | it needs a passing layout of every unit of this revision; its mechanics were checked only on the synthesized unit netlists with ideal clocks, where the unbuffered reset and enable nets give large negative setup slack, so no figure of that run is a result |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
