@@ -102,13 +102,9 @@ folder where the row says `all`), and the rows share the compiled Verilator runt
 a file in `dv/mutants/equiv` is proved equivalent by yosys-abc `dsec` on both sides of the unit from
 any common power-up state.
 
-One `.ci/run` of this revision from a fresh clone with an empty HOME took 43 minutes (2,565 s) on
+One `.ci/run` of this revision from a fresh clone with an empty HOME took 37 minutes (2,224 s) on
 eight cores: 346 tests passed with 19 expected failures, every proof passed, and the 60 planted
-faults took 619 s. It ran on the code before two refactors that changed only test code (a helper
-for three mailbox tests and one run method of the anti-jam bench). A second run on the final code
-passed lint, elaboration, every proof and every test (346 passed, 19 expected failures, the same
-coverage and 61 of 61 cover points), and was stopped during the planted faults at the end of this
-revision's time. A layout run kept the machine busy beside both.
+faults took 431 s. A layout run kept the machine busy beside it.
 
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
@@ -147,7 +143,7 @@ has not run (see known issues).
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (3,441 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (902 s), on the reduced netlist (162,796 cells) of this revision; its RTL form with unwritten words unknown passes (165 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.3% of lines and 98.5% of branches over the engine and the anti-jam block, 61 of 61 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
-| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 619 s inside the CI run | `make mutants` |
+| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 431 s inside the CI run | `make mutants` |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
