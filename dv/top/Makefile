@@ -57,7 +57,7 @@ COMPILE_ARGS += -GEnableL2c=0 -GEnableL5=0
 COCOTB_TEST_MODULES = test_l1
 else
 FLIST := $(RTL_DIR)/cph.f
-COCOTB_TEST_MODULES = test_top,test_top_more,test_top_visit,test_top_load
+COCOTB_TEST_MODULES = test_top,test_top_more,test_top_visit,test_top_load,test_top_sync
 endif
 
 COMPILE_ARGS += -F $(FLIST) --assert -Wno-fatal -Wno-lint -Wno-style
@@ -68,7 +68,7 @@ COCOTB_PLUSARGS += +samples=$(BUILD_DIR)/$(TOP_BUILD)/samples.hex
 COCOTB_RANDOM_SEED ?= 1234
 
 export CPH_SAMPLE_FILE = $(BUILD_DIR)/$(TOP_BUILD)/samples.hex
-export PYTHONPATH := $(DV_DIR)/top:$(DV_DIR)/lib:$(DV_DIR)/model:$(PYTHONPATH)
+export PYTHONPATH := $(DV_DIR)/top:$(DV_DIR)/track:$(DV_DIR)/lib:$(DV_DIR)/model:$(PYTHONPATH)
 export TMPDIR = /tmp
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
