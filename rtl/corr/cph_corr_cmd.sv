@@ -213,7 +213,7 @@ module cph_corr_cmd
     loop_wdata.carr_fcw     = post_i.carr_fcw;
     loop_wdata.code_fcw     = post_i.code_fcw;
     loop_wdata.coh          = post_i.coh;
-    loop_wdata.sec_phase    = post_i.sec_phase;
+    loop_wdata.sec_phase    = post_i.sec_offset;
   end
 
   cph_ram_1r1w #(

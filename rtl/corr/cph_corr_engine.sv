@@ -102,6 +102,9 @@ module cph_corr_engine
   sec_t  [NumSlots-1:0] epoch_sec_q;
   coh_e  [NumSlots-1:0] coh_q;
 
+  // epoch count modulo 20 of every slot, for loop posts and the loops' alignment fields
+  sec_t  [NumSlots-1:0] epoch_mod_q;
+
   // slot sequencer, slot s starts in cycle T+1+s
   logic                 frame_run_q;
   slot_t                frame_slot_q;
@@ -199,6 +202,10 @@ module cph_corr_engine
         s0_visit.coh           = update.coh;
         s0_visit.sec_valid     = update.sec_valid;
         s0_visit.sec_phase     = update.sec_phase;
+        // a loop post holds the index less the epoch count, and this visit starts an epoch
+        if (update.from_loop) begin
+          s0_visit.sec_phase = sec_add(update.sec_phase, sec_add(epoch_mod_q[s0_slot], sec_t'(1)));
+        end
       end
     end
   end
@@ -322,12 +329,32 @@ module cph_corr_engine
     state_wdata.code_fcw = s6_q.code_fcw_next;
   end
 
+  // the count, index and length below still hold the values that S0 of this visit read
+  sec_t      epoch_mod;
+  dump_hdr_t mbox_hdr;
+
+  always_comb begin
+    epoch_mod = epoch_mod_q[s6_q.slot];
+    if (s6_q.init) begin
+      epoch_mod = '0;
+    end else if (s6_q.epoch_start) begin
+      epoch_mod = sec_add(epoch_mod, sec_t'(1));
+    end
+
+    mbox_hdr                 = dump_hdr;
+    mbox_hdr.align.epoch_mod = epoch_mod;
+    mbox_hdr.align.sec_index = epoch_sec_q[s6_q.slot];
+    mbox_hdr.align.coh       = coh_q[s6_q.slot];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_start_q <= '0;
       epoch_sec_q   <= '0;
       coh_q         <= {NumSlots{Coh1}};
+      epoch_mod_q   <= '0;
     end else if (commit) begin
+      epoch_mod_q[s6_q.slot]   <= epoch_mod;
       epoch_start_q[s6_q.slot] <= code_rsp_i.wrap;
       if (code_rsp_i.wrap) begin
         epoch_sec_q[s6_q.slot] <= code_rsp_i.sec_next;
@@ -346,7 +373,7 @@ module cph_corr_engine
       .rst_ni           (rst_ni),
       .wr_valid_i       (dump),
       .wr_slot_i        (s6_q.slot),
-      .wr_hdr_i         (dump_hdr),
+      .wr_hdr_i         (mbox_hdr),
       .wr_sums_i        (acc_old_q),
       .wr_rec_i         (s6_q.rec_en),
       .wr_loop_i        (s6_q.loop_mode),
@@ -455,6 +482,7 @@ module cph_corr_engine
   `CPH_ASSERT(init_no_epoch, s0_valid && s0_init |-> !s0_visit.dump)
   `CPH_ASSERT(wrap_needs_step, commit && code_rsp_i.wrap |-> s6_q.step)
   `CPH_ASSERT(dump_on_epoch, dump |-> s6_q.epoch_start)
+  `CPH_ASSERT(epoch_mod_count, commit |-> 32'(epoch_mod) == s6_epoch % 32'(SecPeriod))
   `CPH_ASSERT(visit_mode_with_gen,
               commit && s6_q.gen == gen[s6_q.slot] |-> s6_q.loop_mode == loop_mode[s6_q.slot])
   `CPH_ASSERT_KNOWN(code_req_known, code_req_o.valid)

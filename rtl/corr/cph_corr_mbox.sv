@@ -40,6 +40,7 @@ module cph_corr_mbox
     logic [31:0] carr_fcw_next;
     logic [31:0] code_fcw_next;
     gen_t        gen;
+    dump_align_t align;
     sums_t       sums;
   } entry_t;
 
@@ -97,6 +98,7 @@ module cph_corr_mbox
     wr_entry.carr_fcw_next = wr_hdr_i.carr_fcw_next;
     wr_entry.code_fcw_next = wr_hdr_i.code_fcw_next;
     wr_entry.gen           = wr_hdr_i.gen;
+    wr_entry.align         = wr_hdr_i.align;
     wr_entry.sums          = wr_sums_i;
   end
 
@@ -162,12 +164,11 @@ module cph_corr_mbox
 
   always_comb begin
     loop_entry_o               = '0;
-    loop_entry_o.epoch         = ram_rdata.epoch;
+    loop_entry_o.epoch         = ram_rdata.epoch[LoopEpochWidth-1:0];
     loop_entry_o.carr_fcw_next = ram_rdata.carr_fcw_next;
     loop_entry_o.code_fcw_next = ram_rdata.code_fcw_next;
     loop_entry_o.gen           = ram_rdata.gen;
-    loop_entry_o.applied       = ram_rdata.flags.applied;
-    loop_entry_o.from_loop     = ram_rdata.flags.loop;
+    loop_entry_o.align         = ram_rdata.align;
     loop_entry_o.sums          = ram_rdata.sums;
   end
 
@@ -255,8 +256,9 @@ module cph_corr_mbox
   `CPH_ASSERT(loop_port_free, loop_take_i |-> !rd_valid_q)
   `CPH_ASSERT(rec_set, wr_valid_i && !wr_claimed |=> rec_q[$past(wr_slot_i)] == $past(wr_rec_i))
   `CPH_ASSERT(loop_set, wr_queued |=> loop_q[$past(wr_slot_i)])
-  `CPH_ASSERT(loop_held, wr_valid_i && !wr_queued && loop_q[wr_slot_i] && !loop_taken
-                         |=> loop_q[$past(wr_slot_i)])
+  `CPH_ASSERT(loop_held,
+              wr_valid_i && !wr_queued && loop_q[wr_slot_i] && !loop_taken |=> loop_q[$past
+              (wr_slot_i)])
   `CPH_ASSERT(loop_event_flag, loop_dump_valid_o |-> loop_q[loop_dump_slot_o])
   `CPH_ASSERT(loop_event_once, wr_valid_i && wr_loop_i && !wr_queued |-> loop_q[wr_slot_i])
   for (genvar s = 0; s < NumSlots; s++) begin : g_row_check

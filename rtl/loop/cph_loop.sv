@@ -68,12 +68,11 @@ module cph_loop #(
   cplx_t early_q;
   cplx_t prompt_q;
   cplx_t late_q;
-  logic [31:0] epoch_q;
+  logic [LoopEpochWidth-1:0] epoch_q;
   logic [31:0] carr_fcw_next_q;
   logic [31:0] code_fcw_next_q;
   gen_t gen_q;
-  logic applied_q;
-  logic from_loop_q;
+  dump_align_t align_q;
   logic seed_run_q;
 
   // dump intake
@@ -179,7 +178,7 @@ module cph_loop #(
   logic core_coh_valid;
   coh_e core_coh;
   logic core_sec_valid;
-  sec_t core_sec_phase;
+  sec_t core_sec_offset;
 
   cph_loop_core u_core (
       .clk_i(clk_i),
@@ -192,8 +191,7 @@ module cph_loop #(
       .epoch_i(epoch_q),
       .carr_fcw_next_i(carr_fcw_next_q),
       .code_fcw_next_i(code_fcw_next_q),
-      .applied_i(applied_q),
-      .from_loop_i(from_loop_q),
+      .align_i(align_q),
       .state_i(state_rdata),
       .cfg_i(core_cfg),
       .busy_o(core_busy),
@@ -204,7 +202,7 @@ module cph_loop #(
       .coh_valid_o(core_coh_valid),
       .coh_o(core_coh),
       .sec_valid_o(core_sec_valid),
-      .sec_phase_o(core_sec_phase)
+      .sec_offset_o(core_sec_offset)
   );
 
   // a LOOPS command for the channel in process cancels its result
@@ -273,8 +271,7 @@ module cph_loop #(
       carr_fcw_next_q <= entry_i.carr_fcw_next;
       code_fcw_next_q <= entry_i.code_fcw_next;
       gen_q <= entry_i.gen;
-      applied_q <= entry_i.applied;
-      from_loop_q <= entry_i.from_loop;
+      align_q <= entry_i.align;
     end
   end
 
@@ -362,7 +359,7 @@ module cph_loop #(
     post_o.coh_valid = core_coh_valid;
     post_o.coh = core_coh;
     post_o.sec_valid = core_sec_valid;
-    post_o.sec_phase = core_sec_phase;
+    post_o.sec_offset = core_sec_offset;
   end
 
   // staged configuration, taken into the channel's RAM word on a LOOPS command
@@ -387,7 +384,7 @@ module cph_loop #(
   `CPH_ASSERT(
       LoopCommitHeld,
       state_q == LoopCommit && !commit && commit_ok |=> $stable(state_wdata) && $stable
-      ({core_carr_fcw, core_code_fcw, core_coh_valid, core_coh, core_sec_valid, core_sec_phase}))
+      ({core_carr_fcw, core_code_fcw, core_coh_valid, core_coh, core_sec_valid, core_sec_offset}))
   `CPH_ASSERT_KNOWN(LoopPostValidKnown, post_o.valid)
   `CPH_ASSERT_KNOWN(LoopTakeKnown, take_o)
 

@@ -4,29 +4,28 @@ module cph_loop_core
   import cph_pkg::*;
   import cph_loop_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               start_i,
-    input  logic               seed_i,
-    input  cplx_t              early_i,
-    input  cplx_t              prompt_i,
-    input  cplx_t              late_i,
-    input  logic        [31:0] epoch_i,
-    input  logic        [31:0] carr_fcw_next_i,
-    input  logic        [31:0] code_fcw_next_i,
-    input  logic               applied_i,
-    input  logic               from_loop_i,
-    input  loop_state_t        state_i,
-    input  loop_cfg_t          cfg_i,
-    output logic               busy_o,
-    output logic               done_o,
-    output loop_state_t        state_o,
-    output logic        [31:0] carr_fcw_o,
-    output logic        [31:0] code_fcw_o,
-    output logic               coh_valid_o,
-    output coh_e               coh_o,
-    output logic               sec_valid_o,
-    output sec_t               sec_phase_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             start_i,
+    input  logic                             seed_i,
+    input  cplx_t                            early_i,
+    input  cplx_t                            prompt_i,
+    input  cplx_t                            late_i,
+    input  logic        [LoopEpochWidth-1:0] epoch_i,
+    input  logic        [              31:0] carr_fcw_next_i,
+    input  logic        [              31:0] code_fcw_next_i,
+    input  dump_align_t                      align_i,
+    input  loop_state_t                      state_i,
+    input  loop_cfg_t                        cfg_i,
+    output logic                             busy_o,
+    output logic                             done_o,
+    output loop_state_t                      state_o,
+    output logic        [              31:0] carr_fcw_o,
+    output logic        [              31:0] code_fcw_o,
+    output logic                             coh_valid_o,
+    output coh_e                             coh_o,
+    output logic                             sec_valid_o,
+    output sec_t                             sec_offset_o
 );
 
   localparam logic signed [15:0] SatMax = 16'sh7FFF;
@@ -100,7 +99,7 @@ module cph_loop_core
   logic coh_valid;
   coh_e coh;
   logic sec_valid;
-  sec_t sec_phase;
+  sec_t sec_offset;
 
   // shared arithmetic
   logic mul_valid;
@@ -132,7 +131,6 @@ module cph_loop_core
   assign mul_tag_out = mul_tag_e'(mul_tag_raw);
 
   logic div_start;
-  logic div_integer;
   logic div_round;
   logic div_negate;
   logic [47:0] div_dividend;
@@ -140,21 +138,18 @@ module cph_loop_core
   logic div_busy;
   logic div_done;
   logic signed [15:0] div_ratio;
-  logic [31:0] div_remainder;
 
   cph_loop_div u_div (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(div_start),
-      .integer_i(div_integer),
       .round_i(div_round),
       .negate_i(div_negate),
       .dividend_i(div_dividend),
       .divisor_i(div_divisor),
       .busy_o(div_busy),
       .done_o(div_done),
-      .ratio_o(div_ratio),
-      .remainder_o(div_remainder)
+      .ratio_o(div_ratio)
   );
 
   logic cordic_start;
@@ -175,11 +170,18 @@ module cph_loop_core
       .magnitude_o(cordic_magnitude)
   );
 
+  logic [LoopEpochWidth-1:0] epoch_gap;
   logic [7:0] interval;
   logic [7:0] length_in_effect;
   logic restart_block;
+  logic nh_in_effect;
 
-  assign interval = epoch_i[7:0] - state_i.last_epoch;
+  // epochs since the last processed dump, saturated
+  assign epoch_gap = epoch_i - state_i.last_epoch;
+  assign interval = (epoch_gap > LoopEpochWidth'(8'hFF)) ? 8'hFF : epoch_gap[7:0];
+  assign nh_in_effect = state_i.sec_sync && sec_sub(
+      align_i.sec_index, align_i.epoch_mod
+  ) == state_i.sec_target;
   assign length_in_effect = state_i.long_sums ? coh_epochs(coh_target) : 8'd1;
   assign restart_block = rescale_q && step == CoreSquare && issue == 3'd0;
 
@@ -303,28 +305,18 @@ module cph_loop_core
     if (!rst_ni) begin
       div_start <= 1'b0;
     end else begin
-      div_start   <= 1'b0;
-      div_integer <= 1'b0;
-      div_round   <= 1'b0;
-      div_negate  <= 1'b0;
+      div_start  <= 1'b0;
+      div_round  <= 1'b0;
+      div_negate <= 1'b0;
       unique case (step)
-        CoreSquareWait: begin
-          div_start <= seed && !div_busy && mul_valid_out && mul_tag_out == TagLateQ;
-          div_integer <= 1'b1;
-          div_negate <= 1'b0;
-          div_dividend <= {16'd0, epoch_i};
-          div_divisor <= 32'(SecPeriod);
-        end
         CoreDivPhase: begin
           div_start <= 1'b1;
-          div_integer <= 1'b0;
           div_negate <= costas_q ? (prompt_q_q[15] ^ prompt_i_q[15]) : (prompt_q_q[15] ^ st_q.polarity);
           div_dividend <= 48'(prompt_q_abs) << (PhaseFrac + AmpFrac);
           div_divisor <= (st_q.amp == '0) ? 32'd1 : 32'(st_q.amp);
         end
         CoreDllDen: begin
           div_start <= 1'b1;
-          div_integer <= 1'b0;
           div_round <= 1'b1;
           div_negate <= dll_num_q[32];
           div_dividend <= 48'(dll_num_abs) << DllFrac;
@@ -350,16 +342,14 @@ module cph_loop_core
       .coh_target_i(coh_target),
       .interval_i(interval_q),
       .sign_i(prompt_i_q[15]),
-      .applied_i(applied_i),
-      .from_loop_i(from_loop_i),
-      .remainder_i(sec_t'(div_remainder)),
+      .align_i(align_i),
       .state_i(st_q),
       .state_o(sync_state),
       .lengthen_o(lengthen),
       .coh_valid_o(coh_valid),
       .coh_o(coh),
       .sec_valid_o(sec_valid),
-      .sec_phase_o(sec_phase)
+      .sec_offset_o(sec_offset)
   );
 
   logic block_take;
@@ -432,7 +422,6 @@ module cph_loop_core
       .seed_i(seed_i),
       .mul_valid_i(mul_valid_out),
       .mul_tag_i(mul_tag_out),
-      .div_busy_i(div_busy),
       .div_done_i(div_done),
       .cordic_ready_i(cordic_done_q),
       .block_end_i(block_end),
@@ -474,11 +463,10 @@ module cph_loop_core
         st_q <= state_i;
         interval_q <= interval;
         rescale_q <= !seed && state_i.long_posted && !state_i.long_sums && coh_target != Coh1 &&
-            interval > 8'd1;
+            align_i.coh == coh_target && interval > 8'd1;
         skipped_q <= !(state_i.long_posted && !state_i.long_sums && coh_target != Coh1) &&
             interval != length_in_effect;
-        costas_q <= (sig == SigCa) || (sig == SigL5 && sync_enable && !(state_i.sec_sync &&
-            state_i.sec_known && !state_i.posted_sec));
+        costas_q <= (sig == SigCa) || (sig == SigL5 && sync_enable && !nh_in_effect);
       end
 
       // The first dump at the long length carries sums about L times those the smoothed values
@@ -506,7 +494,7 @@ module cph_loop_core
         st_q.angle <= angle_q;
         st_q.have_prev <= 1'b1;
         st_q.prev_sign <= prompt_i_q[15];
-        st_q.last_epoch <= epoch_i[7:0];
+        st_q.last_epoch <= epoch_i;
       end
 
       // smoothed amplitude, quadrature and prompt power
@@ -561,7 +549,7 @@ module cph_loop_core
         st_q.prev_sign <= prompt_i_q[15];
         st_q.angle <= angle_q;
         st_q.have_prev <= 1'b1;
-        st_q.last_epoch <= epoch_i[7:0];
+        st_q.last_epoch <= epoch_i;
       end
       default: ;
     endcase
@@ -573,11 +561,10 @@ module cph_loop_core
   assign coh_valid_o = coh_valid;
   assign coh_o = coh;
   assign sec_valid_o = sec_valid;
-  assign sec_phase_o = sec_phase;
+  assign sec_offset_o = sec_offset;
 
   `CPH_ASSERT(CoreDivStartFree, div_start |-> !div_busy)
   `CPH_ASSERT(CoreCordicStartFree, cordic_start |-> !cordic_busy)
-  `CPH_ASSERT(CoreRemainderRange, step == CoreSeedSet |-> div_remainder < 32'(SecPeriod))
   `CPH_ASSERT(AmpSeedAfterCordic, mul_valid && mul_tag == TagAmp |-> $past(cordic_done_q))
   `CPH_ASSERT(CoreSumsHeld, step != CoreIdle |-> $stable({early_i, prompt_i, late_i}))
 

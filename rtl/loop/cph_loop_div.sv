@@ -4,15 +4,13 @@ module cph_loop_div (
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               start_i,
-    input  logic               integer_i,
     input  logic               round_i,
     input  logic               negate_i,
     input  logic        [47:0] dividend_i,
     input  logic        [31:0] divisor_i,
     output logic               busy_o,
     output logic               done_o,
-    output logic signed [15:0] ratio_o,
-    output logic        [31:0] remainder_o
+    output logic signed [15:0] ratio_o
 );
 
   typedef enum logic [1:0] {
@@ -57,10 +55,10 @@ module cph_loop_div (
       unique case (state_q)
         DivIdle: begin
           if (start_i) begin
-            state_q    <= integer_i ? DivRun : DivCheck;
-            count_q    <= integer_i ? 6'd32 : (round_i ? 6'd17 : 6'd16);
+            state_q    <= DivCheck;
+            count_q    <= round_i ? 6'd17 : 6'd16;
             negate_q   <= negate_i;
-            round_q    <= round_i && !integer_i;
+            round_q    <= round_i;
             overflow_q <= 1'b0;
           end
         end
@@ -88,13 +86,8 @@ module cph_loop_div (
     if (state_q == DivIdle && start_i) begin
       divisor_q <= divisor_i;
       quot_q    <= '0;
-      if (integer_i) begin
-        rem_q  <= '0;
-        bits_q <= dividend_i[31:0];
-      end else begin
-        rem_q  <= {1'b0, dividend_i[47:16]};
-        bits_q <= {dividend_i[15:0], 16'd0};
-      end
+      rem_q     <= {1'b0, dividend_i[47:16]};
+      bits_q    <= {dividend_i[15:0], 16'd0};
     end else if (state_q == DivRun) begin
       rem_q  <= take ? rem_diff[32:0] : rem_shift;
       bits_q <= {bits_q[30:0], 1'b0};
@@ -106,12 +99,11 @@ module cph_loop_div (
 
   // fractional result saturates to the signed 16-bit range
   logic [15:0] ratio_abs;
-  assign ratio_abs   = (overflow_q || quot_q[16] || quot_q[15]) ? RatioMax : quot_q[15:0];
-  assign ratio_o     = negate_q ? -$signed(ratio_abs) : $signed(ratio_abs);
+  assign ratio_abs = (overflow_q || quot_q[16] || quot_q[15]) ? RatioMax : quot_q[15:0];
+  assign ratio_o   = negate_q ? -$signed(ratio_abs) : $signed(ratio_abs);
 
-  assign busy_o      = (state_q != DivIdle);
-  assign done_o      = done_q;
-  assign remainder_o = rem_q[31:0];
+  assign busy_o    = (state_q != DivIdle);
+  assign done_o    = done_q;
 
   `CPH_ASSERT(DivStartIdle, start_i |-> state_q == DivIdle)
   `CPH_ASSERT(DivRemBound,

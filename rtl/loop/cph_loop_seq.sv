@@ -10,7 +10,6 @@ module cph_loop_seq
     input  logic              seed_i,
     input  logic              mul_valid_i,
     input  mul_tag_e          mul_tag_i,
-    input  logic              div_busy_i,
     input  logic              div_done_i,
     input  logic              cordic_ready_i,
     input  logic              block_end_i,
@@ -67,11 +66,7 @@ module cph_loop_seq
             state_q <= CoreSeedDiff;
           end
         end
-        CoreSeedDiff: begin
-          if (!div_busy_i) begin
-            state_q <= CoreSeedSet;
-          end
-        end
+        CoreSeedDiff: state_q <= CoreSeedSet;
         CoreSeedSet: state_q <= CoreDone;
         CoreSmoothDelta: state_q <= CoreSmoothApply;
         CoreSmoothApply: state_q <= CoreDivPhase;

@@ -12,16 +12,14 @@ module cph_loop_sync
     input  coh_e              coh_target_i,
     input  logic        [7:0] interval_i,
     input  logic              sign_i,
-    input  logic              applied_i,
-    input  logic              from_loop_i,
-    input  sec_t              remainder_i,
+    input  dump_align_t       align_i,
     input  loop_state_t       state_i,
     output loop_state_t       state_o,
     output logic              lengthen_o,
     output logic              coh_valid_o,
     output coh_e              coh_o,
     output logic              sec_valid_o,
-    output sec_t              sec_phase_o
+    output sec_t              sec_offset_o
 );
 
   typedef struct packed {
@@ -29,27 +27,6 @@ module cph_loop_sync
     logic inverse;
     sec_t shift;
   } nh_match_t;
-
-  function automatic sec_t wrap20(logic [5:0] value);
-    return (value >= 6'(SecPeriod)) ? sec_t'(value - 6'(SecPeriod)) : sec_t'(value);
-  endfunction
-
-  // epochs modulo 20
-  function automatic sec_t mod20(logic [7:0] value);
-    logic [7:0] rest;
-    rest = value;
-    for (int k = 3; k >= 0; k--) begin
-      if (rest >= 8'(SecPeriod << k)) begin
-        rest = rest - 8'(SecPeriod << k);
-      end
-    end
-    return sec_t'(rest);
-  endfunction
-
-  // index one epoch after base, then moved on by step (at most 20)
-  function automatic sec_t sec_after(sec_t base, logic [5:0] step);
-    return wrap20(6'(wrap20(6'(base) + 6'd1)) + step);
-  endfunction
 
   function automatic logic [SecPeriod-1:0] rotate(logic [SecPeriod-1:0] code, int unsigned k);
     logic [SecPeriod-1:0] result;
@@ -85,44 +62,39 @@ module cph_loop_sync
 
   logic bit_sync_mode;
   logic nh_sync_mode;
-  logic applied_loop;
 
   assign bit_sync_mode = (sig_i == SigCa) && sync_enable_i;
   assign nh_sync_mode  = (sig_i == SigL5) && sync_enable_i;
-  assign applied_loop  = applied_i && from_loop_i;
 
-  sec_t steps;
-  logic [4:0] next_length;
-  sec_t edge_phase;
+  // The engine reports the count and index of every dump epoch, so the loops never carry them
+  // across skipped dumps. Their difference only changes where an update loads a new index.
+  sec_t offset;
+  sec_t dumped_index;
   logic [4:0] bin_count;
   nh_match_t match;
   logic period_end;
   logic lock_settled;
+  logic sec_in_effect;
+  logic long_in_effect;
 
-  // A skipped dump leaves an interval of several lengths, so the epoch count and the secondary
-  // index move on by the whole interval.
-  assign steps = mod20(interval_i);
-
-  // the epoch count passes a multiple of 20 within this dump's interval
-  assign period_end = (6'(state_i.bin) + 6'(steps) >= 6'(SecPeriod)) || (interval_i >= 8'(SecPeriod));
+  assign offset = sec_sub(align_i.sec_index, align_i.epoch_mod);
+  assign dumped_index = sec_sub(align_i.sec_index, sec_t'(1));
+  assign period_end = (align_i.epoch_mod < state_i.bin) || (interval_i >= 8'(SecPeriod));
   assign lock_settled = state_i.phase_lock && (state_i.lock_age >= LockAgeWidth'(LockSettle));
-
-  // The C/A phase puts index 0 on the bit edges from the next dump epoch on. A phase posted again
-  // after a skipped dump lost its applied flag may already land at the long length.
-  assign next_length = state_i.long_sums ? 5'(coh_epochs(coh_target_i)) : 5'd1;
-  assign edge_phase = wrap20(
-      6'(wrap20(6'(state_i.bin) + 6'(next_length))) + 6'(SecPeriod) - 6'(state_i.bit_phase)
-  );
-
   assign bin_count = 5'(state_i.hist[state_i.bin]) + 5'd1;
   assign match = nh_search(state_i.window);
+
+  // A post can be replaced before it lands, so the phase and length go with every post until a
+  // dump shows them in effect.
+  assign sec_in_effect = state_i.sec_off == state_i.sec_target;
+  assign long_in_effect = align_i.coh == coh_target_i;
 
   // update posted with the result
   logic lengthen_d, lengthen_q;
   logic coh_valid_d, coh_valid_q;
   coh_e coh_d, coh_q;
   logic sec_valid_d, sec_valid_q;
-  sec_t sec_phase_d, sec_phase_q;
+  sec_t sec_offset_d, sec_offset_q;
 
   // the other fields of the state pass through unchanged
   always_comb begin
@@ -131,7 +103,7 @@ module cph_loop_sync
     coh_valid_d = coh_valid_q;
     coh_d = coh_q;
     sec_valid_d = sec_valid_q;
-    sec_phase_d = sec_phase_q;
+    sec_offset_d = sec_offset_q;
 
     unique case (step_i)
       CoreLoad: begin
@@ -139,19 +111,17 @@ module cph_loop_sync
         coh_valid_d = 1'b0;
         coh_d = Coh1;
         sec_valid_d = 1'b0;
-        sec_phase_d = '0;
+        sec_offset_d = '0;
       end
 
       CoreSeedSet: begin
-        state_o.bin = remainder_i;
+        state_o.bin = align_i.epoch_mod;
+        state_o.sec_off = offset;
         state_o.lock_age = '0;
         state_o.hist = '0;
         state_o.window = '0;
         state_o.window_fill = '0;
-        state_o.sec_known = 1'b0;
-        state_o.sec_index = '0;
-        state_o.posted_sec = nh_sync_mode;
-        state_o.posted_phase = '0;
+        state_o.sec_target = '0;
         state_o.long_posted = !(bit_sync_mode || nh_sync_mode);
         state_o.polarity = 1'b0;
         state_o.bit_sync = 1'b0;
@@ -159,38 +129,25 @@ module cph_loop_sync
         state_o.bit_phase = '0;
         coh_valid_d = 1'b1;
         coh_d = (bit_sync_mode || nh_sync_mode) ? Coh1 : coh_target_i;
-        sec_valid_d = nh_sync_mode;
-        sec_phase_d = '0;
       end
 
-      // secondary index, bit and secondary sync
+      // epoch count and offset of this dump, bit and secondary sync
       CoreSyncUpdate: begin
-        state_o.bin = wrap20(6'(state_i.bin) + 6'(steps));
+        state_o.bin = align_i.epoch_mod;
+        state_o.sec_off = offset;
         if (!state_i.phase_lock) begin
           state_o.lock_age = '0;
         end else if (period_end && state_i.lock_age != '1) begin
           state_o.lock_age = state_i.lock_age + LockAgeWidth'(1);
-        end
-        state_o.posted_sec = 1'b0;
-
-        if (state_i.posted_sec && applied_loop) begin
-          state_o.sec_index = state_i.posted_phase;
-          state_o.sec_known = 1'b1;
-        end else if (applied_i && !from_loop_i) begin
-          state_o.sec_known = 1'b0;
-        end else begin
-          state_o.sec_index = wrap20(6'(state_i.sec_index) + 6'(steps));
-        end
-        if (state_i.posted_sec && !applied_loop && state_i.sec_sync) begin
-          state_o.sec_sync = 1'b0;
         end
 
         // only a dump one epoch after the last counts, and a skipped dump keeps the histogram
         if (bit_sync_mode && !state_i.bit_sync && state_i.have_prev && interval_i == 8'd1) begin
           if (sign_i != state_i.prev_sign) begin
             if (bin_count >= 5'(BitSyncCount) && others_low(state_i.hist, state_i.bin)) begin
-              state_o.bit_sync  = 1'b1;
-              state_o.bit_phase = state_i.bin;
+              state_o.bit_sync   = 1'b1;
+              state_o.bit_phase  = state_i.bin;
+              state_o.sec_target = sec_sub('0, state_i.bin);
             end else if (bin_count >= 5'(BitSyncCount)) begin
               state_o.hist = '0;
             end else begin
@@ -199,9 +156,10 @@ module cph_loop_sync
           end
         end
 
+        // a window holds dumps of one offset only
         if (nh_sync_mode && !state_i.sec_sync) begin
-          if (state_i.sec_known && interval_i == 8'd1) begin
-            state_o.window[state_i.sec_index] = sign_i ^ Nh20[state_i.sec_index];
+          if (interval_i == 8'd1 && offset == state_i.sec_off) begin
+            state_o.window[dumped_index] = sign_i ^ Nh20[dumped_index];
             state_o.window_fill = (state_i.window_fill >= 5'(SecPeriod)) ? 5'(SecPeriod) :
                 state_i.window_fill + 5'd1;
           end else begin
@@ -212,35 +170,33 @@ module cph_loop_sync
 
       // The long length waits for phase lock. NH20 sync can come within 20 dumps of a handover,
       // while the lock detector fires within a few and the 1 ms loop still rings from an FLL step,
-      // so L5 posts its length apart from the secondary phase, once the lock has held.
+      // so L5 posts its length after the secondary phase, once the lock has held.
       CoreSyncPost: begin
-        if (nh_sync_mode && !state_i.sec_sync && state_i.window_fill == 5'(SecPeriod) &&
-            match.found && state_i.sec_known) begin
-          state_o.sec_sync = 1'b1;
-          state_o.polarity = match.inverse;
-          state_o.posted_sec = 1'b1;
-          state_o.posted_phase = sec_after(state_i.sec_index, 6'(match.shift));
-          sec_valid_d = 1'b1;
-          sec_phase_d = sec_after(state_i.sec_index, 6'(match.shift));
-        end else if (nh_sync_mode && !state_i.sec_known) begin
-          state_o.posted_sec = 1'b1;
-          state_o.posted_phase = '0;
-          sec_valid_d = 1'b1;
-          sec_phase_d = '0;
-        end else if (nh_sync_mode && state_i.sec_sync && !state_i.long_posted && lock_settled) begin
+        if (nh_sync_mode && !state_i.sec_sync) begin
+          if (state_i.window_fill == 5'(SecPeriod) && match.found) begin
+            state_o.sec_sync = 1'b1;
+            state_o.polarity = match.inverse;
+            state_o.sec_target = sec_add(state_i.sec_off, match.shift);
+            sec_valid_d = match.shift != '0;
+            sec_offset_d = sec_add(state_i.sec_off, match.shift);
+          end
+        end else if (nh_sync_mode && !sec_in_effect) begin
+          sec_valid_d  = 1'b1;
+          sec_offset_d = state_i.sec_target;
+        end else if (nh_sync_mode && (lock_settled || state_i.long_posted) && !long_in_effect) begin
           state_o.long_posted = 1'b1;
-          lengthen_d = 1'b1;
+          lengthen_d = !state_i.long_posted;
           coh_valid_d = 1'b1;
           coh_d = coh_target_i;
         end
-        if (bit_sync_mode && state_i.bit_sync && !state_i.posted_sec && !state_i.sec_known &&
-            state_i.phase_lock) begin
-          state_o.posted_sec = 1'b1;
-          state_o.posted_phase = edge_phase;
+
+        // once the filters have changed to the long gains, the length follows whatever the lock
+        if (bit_sync_mode && state_i.bit_sync && (state_i.phase_lock || state_i.long_posted) &&
+            !(sec_in_effect && long_in_effect)) begin
           state_o.long_posted = 1'b1;
           lengthen_d = !state_i.long_posted;
           sec_valid_d = 1'b1;
-          sec_phase_d = edge_phase;
+          sec_offset_d = state_i.sec_target;
           coh_valid_d = 1'b1;
           coh_d = coh_target_i;
         end
@@ -256,13 +212,13 @@ module cph_loop_sync
       coh_valid_q <= 1'b0;
       coh_q <= Coh1;
       sec_valid_q <= 1'b0;
-      sec_phase_q <= '0;
+      sec_offset_q <= '0;
     end else begin
       lengthen_q <= lengthen_d;
       coh_valid_q <= coh_valid_d;
       coh_q <= coh_d;
       sec_valid_q <= sec_valid_d;
-      sec_phase_q <= sec_phase_d;
+      sec_offset_q <= sec_offset_d;
     end
   end
 
@@ -270,9 +226,10 @@ module cph_loop_sync
   assign coh_valid_o = coh_valid_q;
   assign coh_o = coh_q;
   assign sec_valid_o = sec_valid_q;
-  assign sec_phase_o = sec_phase_q;
+  assign sec_offset_o = sec_offset_q;
 
   `CPH_ASSERT(SyncBinRange, step_i == CoreDone |-> state_i.bin < sec_t'(SecPeriod))
-  `CPH_ASSERT(SyncSecRange, step_i == CoreDone |-> state_i.sec_index < sec_t'(SecPeriod))
+  `CPH_ASSERT(SyncOffsetRange, step_i == CoreDone |-> state_i.sec_off < sec_t'(SecPeriod))
+  `CPH_ASSERT(SyncTargetRange, step_i == CoreDone |-> state_i.sec_target < sec_t'(SecPeriod))
 
 endmodule

@@ -64,6 +64,18 @@ package cph_pkg;
     return (32'(index) < SecPeriod) ? mask[index] : 1'b0;
   endfunction
 
+  // sum of two secondary indices or epoch counts modulo 20, each below 20
+  function automatic sec_t sec_add(sec_t a, sec_t b);
+    logic [SecWidth:0] sum;
+    sum = (SecWidth + 1)'(a) + (SecWidth + 1)'(b);
+    return (sum >= (SecWidth + 1)'(SecPeriod)) ? sec_t'(sum - (SecWidth + 1)'(SecPeriod)) : sec_t'(sum);
+  endfunction
+
+  // difference a - b modulo 20, each below 20
+  function automatic sec_t sec_sub(sec_t a, sec_t b);
+    return (a >= b) ? a - b : sec_t'((SecWidth + 1)'(a) + (SecWidth + 1)'(SecPeriod) - (SecWidth + 1)'(b));
+  endfunction
+
   function automatic logic coh_legal(logic [2:0] code);
     return code <= 3'd5;
   endfunction
@@ -97,7 +109,8 @@ package cph_pkg;
     logic [31:0] half_spacing;
   } slot_cfg_t;
 
-  // pending update, posted by STEER or by the loops
+  // Pending update, posted by STEER or by the loops. A loop post gives its secondary phase as the
+  // index less the epoch count, modulo 20, so it holds at whichever dump epoch it lands.
   typedef struct packed {
     logic valid;
     logic from_loop;
@@ -198,6 +211,14 @@ package cph_pkg;
     logic applied;
   } dump_flags_t;
 
+  // the epoch count modulo 20 and the secondary index of the dump epoch before any update applied
+  // there, and the coherent length of the dumped interval
+  typedef struct packed {
+    sec_t epoch_mod;
+    sec_t sec_index;
+    coh_e coh;
+  } dump_align_t;
+
   typedef struct packed {
     logic [31:0] epoch;
     rx_time_t rx_time;
@@ -207,6 +228,7 @@ package cph_pkg;
     logic [31:0] code_fcw_next;
     gen_t gen;
     dump_flags_t flags;
+    dump_align_t align;
   } dump_hdr_t;
 
   typedef struct packed {
@@ -214,14 +236,17 @@ package cph_pkg;
     sums_t sums;
   } mbox_entry_t;
 
+  // The loops keep the low bits of the epoch count for the dump interval. They take a queued
+  // channel within a few thousand cycles, far fewer than this many epochs.
+  localparam int unsigned LoopEpochWidth = 16;
+
   // fields of a mailbox entry that the loops read
   typedef struct packed {
-    logic [31:0] epoch;
+    logic [LoopEpochWidth-1:0] epoch;
     logic [31:0] carr_fcw_next;
     logic [31:0] code_fcw_next;
     gen_t gen;
-    logic applied;
-    logic from_loop;
+    dump_align_t align;
     sums_t sums;
   } mbox_loop_t;
 
@@ -279,7 +304,7 @@ package cph_pkg;
     logic coh_valid;
     coh_e coh;
     logic sec_valid;
-    sec_t sec_phase;
+    sec_t sec_offset;
   } loop_post_t;
 
   // packed in the order of the LOOP_STATUS register, cn0 in the low bits
