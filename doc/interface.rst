@@ -327,7 +327,10 @@ Updates
 
 STEER posts an update into the channel's pending register: carrier FCW, code FCW, a signed slew in
 whole chips with a 32-bit fraction, and optionally a new coherent length and a new secondary index.
-The loops post updates the same way. An update is applied only at a dump epoch sample.
+The loops post updates the same way, except that they give the secondary index less the epoch count,
+modulo 20. Applied at an epoch sample whose epoch count is *n*, such a post loads the index
+(*n* + offset) mod 20, so it puts the index where it was meant at whichever dump epoch it lands. An
+update is applied only at a dump epoch sample.
 
 The first stage of every visit samples the pending register. If the visit's sample is a dump epoch
 sample and an update is pending, the update is applied at that sample and the pending register is
@@ -1027,7 +1030,9 @@ LOOPS clear included), so a channel waits in the loops' queue at most once and t
 newest dump. The entry carries the generation and the loop mode seen at that stage. The entries of an engine are held
 in a register file with one write port, one read port and ten rows, one for each slot and a spare.
 An entry holds what its two readers need: the epoch count, the flags, the receiver time, the FCWs in
-effect from the epoch sample, the generation and the six sums.
+effect from the epoch sample, the generation, the alignment and the six sums. The alignment is read by
+the loops only. It holds the epoch count modulo 20 and the secondary index of the dump epoch sample as
+they stood before any update applied there, and the coherent length of the dumped interval.
 
 The record writer reads a dump record one beat per cycle, with beat 0 in the cycle in which it
 accepts the record, and the record counts as taken from that first read. A dump of the same channel

@@ -4,12 +4,13 @@ Hardware tracking loops
 ``cph_loop`` closes the carrier and code loops of every channel in loop mode. It takes one dump at
 a time from the correlator mailboxes, runs the discriminators, the loop filters, the C/N0 and lock
 estimators and the bit and secondary-code synchronization on one sequential datapath, and posts one
-update for every dump that it takes. The update lands at the channel's next dump epoch, so the loops see exactly one
-epoch of transport delay, which the coefficient mapping below includes.
+update for every dump that it takes. While the loops keep up, the update lands at the channel's next
+dump epoch, so the loops see one epoch of transport delay, which the coefficient mapping below
+includes. An update that comes later lands at the first dump epoch after its post.
 
 The datapath contains one 16 x 16 multiplier (two pipeline stages, rounded right shift of the
 product), one serial restoring divider (one quotient bit per cycle), and one 16-iteration CORDIC in
-vectoring mode. Per-channel loop state (503 bits) and the 287 bits of the configuration that the
+vectoring mode. Per-channel loop state (509 bits) and the 287 bits of the configuration that the
 datapath reads share one single-port RAM through the RAM wrapper, the state in the lower half of the
 addresses and the configuration in the upper half. The status words are held in two register files
 (``cph_ram_1r1w``), one for each status read port, and written together. The loop mode, the seed
@@ -68,15 +69,19 @@ Dump events enter a FIFO of channel numbers in arrival order. Events of several 
 are queued in engine order. A loop channel that dumps again before the loops took its previous dump
 is not queued again, also when LOOPS turned it off and on in between, and gets one update, from the
 newer dump, and the loops take one dump per 102
-cycles. After such a skipped dump the epoch count modulo 20 and the secondary index move on by the
-whole interval, the FLL error of the newer dump is zero, and the dump still enters the C/N0 block. The FIFO is built from register files interleaved by position, as many as there are engines
+cycles. The FLL error of a dump after such a skipped dump is zero, and the dump still enters the C/N0
+block. The dump interval is the difference of the low 16 bits of the epoch counts of the dump and of
+the last processed dump of the channel, saturated at 255. It cannot wrap while the loops commit a
+dump of the channel at least every 65,535 epochs, and the loops take a queued channel within a few
+thousand cycles. The FIFO is built from register files interleaved by position, as many as there are engines
 rounded up to a power of two, so the events of one cycle always land in different files. The entry
 that will be at the head in the next cycle is read one cycle ahead, and a write of that entry in the
 same cycle is forwarded.
 
 For each queued channel the control reads the configuration from the RAM and the mailbox entry in
 one cycle in which the mailbox port is free, and in the following cycle captures the three tracked
-sums, the epoch count, the ``*_next`` FCWs, the generation and the ``applied`` and ``loop`` flags.
+sums, the low 16 bits of the epoch count, the ``*_next`` FCWs, the generation and the alignment
+(``dump_align_t``).
 The configuration is held in a register for the whole dump, and the state is read in the cycle that
 starts the datapath. A LOOPS command with the enable set writes its configuration in its own cycle,
 and the configuration read, the state read and the state write-back wait for the next cycle in
@@ -136,8 +141,7 @@ and C/N0 reads 0.
 
 C/A always uses the Costas forms. L2C uses the pure forms. An L5 channel with ``ctrl[4]`` set starts
 with the Costas forms, because the pilot prompt still flips with the unknown NH20 phase, and changes
-to the pure forms from the first dump whose interval starts at the epoch where the found secondary
-phase was applied. An L5 channel with ``ctrl[4]`` clear uses the pure forms from the start, which
+to the pure forms from the first dump whose alignment shows the found secondary phase in effect. An L5 channel with ``ctrl[4]`` clear uses the pure forms from the start, which
 assumes that OPEN loaded the NH phase correctly.
 
 Loop filters
@@ -360,7 +364,7 @@ are (their errors enter as zero). Their errors are about the square root of L ti
 the long gains assume, and a post formed from one of them would hold for L epochs, so the loop
 hands over the state of the 1 ms loop instead.
 
-The long length is posted only while phase lock is set. An L5 channel posts it apart from the
+The long length is first posted only while phase lock is set. An L5 channel posts it after the
 secondary phase, once the lock has held without a break for 75 periods of 20 epochs (at least
 1.48 s), counted whenever the epoch count passes a multiple of 20. NH20 sync can come 20 dumps after
 the seed, and the lock detector declares a channel that was handed over in lock within a few dumps,
@@ -370,11 +374,11 @@ L5 channel that switched to 20 ms within that time swung by up to 0.26 cycle in 
 dumps. C/A bit sync needs 16 bit transitions, and its long length goes with the secondary phase
 that aligns the bit edges.
 
-The change lands on the epoch after the post of the long length, which need not be an L-epoch
+The change lands at the dump epoch where the post is applied, which need not be an L-epoch
 boundary, so the first dump at the long length spans between 1 and L epochs. Its sums are up to L
 times those of a 1 ms dump, while the smoothed amplitude, quadrature and prompt power and the noise
-power of the C/N0 estimator still hold 1 ms values. Before the first dump that spans more than one
-epoch is used, A is therefore multiplied by L, B is set to A / 2 (which leaves the phase lock
+power of the C/N0 estimator still hold 1 ms values. Before the first dump whose alignment reports the
+long length and that spans more than one epoch is used, A is therefore multiplied by L, B is set to A / 2 (which leaves the phase lock
 detector as it was), P is multiplied by L^2 and N by L, and the C/N0 block restarts. Without this
 the discriminator gains would stay L times (PLL) and L^2 times (DLL) too high until the smoothing
 caught up, which slips the carrier at 20 ms. A first dump shorter than L epochs only sees its error
@@ -422,8 +426,7 @@ to 2^-14 code FCW, rounded once), which is the aid that the following updates ad
 ``acc`` starts at zero. The amplitude starts at the CORDIC magnitude of the prompt and the
 quadrature at half of it, so a channel handed over in lock is declared locked within a few dumps.
 The seed post repeats the ``*_next`` FCWs exactly and sets the coherent length to one epoch while
-synchronization is pending. For an L5 channel with ``ctrl[4]`` set it also sets the secondary index
-to 0.
+synchronization is pending.
 
 LOOPS with ``ctrl[0]`` clear leaves loop mode in the same cycle and clears the status. A loop post
 of that channel that is still pending in the engine is dropped. A dump of that channel that is in
@@ -454,24 +457,27 @@ unless ``ctrl[3]`` keeps it. Code lock is set while the integer part of C/N0 is 
 Bit and secondary-code synchronization
 --------------------------------------
 
-The loops keep the epoch count modulo 20 of each dump (found once by the divider at the seed) and,
-when known, the secondary index of each dump epoch. The index becomes known when a dump reports that
-a loop update with a secondary phase was applied at its epoch, and advances with the epoch count
-after that.
+The loops take the epoch count modulo 20 and the secondary index of each dump epoch from the
+alignment of its entry. Their difference, the offset, changes only at an epoch where an update loads
+a new index. The loops post a secondary phase as an offset, which the engine turns into the index of
+whatever dump epoch the post lands at. A later post can replace one that has not landed yet, so
+every post carries the phase, and with it the long length, until a processed dump reports both in
+effect.
 
 C/A bit sync counts sign changes of the prompt I between 1 ms dumps one epoch apart in 20 bins, one
 per epoch count modulo 20. A skipped dump leaves the bins as they are. When a bin reaches 16 and no other bin exceeds 8, that bin is the bit phase,
 reported in ``bit_phase`` as the epoch count modulo 20 of the bit edges. When a bin reaches 16 with
-another bin above 8, the histogram is cleared. After sync the loops post a secondary phase that puts
-index 0 on the bit edges from the next dump epoch on, together with the coherent length from
-``ctrl[7:5]``.
+another bin above 8, the histogram is cleared. After sync the loops post the offset that puts index 0
+on the bit edges, together with the coherent length from ``ctrl[7:5]``. The first such post waits
+for phase lock, and the later ones are made with or without it.
 
-L5 secondary sync writes, for each 1 ms dump with a known index j, the prompt sign XOR NH20 chip j
-into bit j of a 20-bit window. After 20 such dumps the window equals the NH20 code turned by the
+L5 secondary sync writes, for each 1 ms dump one epoch after the last with the offset of the last,
+the prompt sign XOR NH20 chip j into bit j of a 20-bit window, where j is the index of the dumped
+epoch. After 20 such dumps the window equals the NH20 code turned by the
 unknown offset, possibly inverted by the carrier ambiguity, and is compared with all 20 rotations and
-their inverses. A full match gives the offset and the pilot polarity. The loops post the secondary
-phase that aligns the wipe-off at the next dump epoch, and the coherent length from ``ctrl[7:5]``
-in a later post (see coherent lengths). The
+their inverses. A full match gives the offset and the pilot polarity. Unless that offset is in
+effect already, the loops post it, and the coherent length from ``ctrl[7:5]`` follows once it is in
+effect (see coherent lengths). The
 NH20 autocorrelation sidelobes are at most 4 of 20, so a false match needs eight sign errors in one
 window. The NH20 code is held as a constant because it is the same for every L5 satellite. NH10 on
 I5 follows from the same index, as OPEN loads it repeated twice.
