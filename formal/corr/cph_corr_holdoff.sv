@@ -61,7 +61,7 @@ module cph_corr_holdoff
     post.gen = post_gen_i;
     post.code_fcw = 32'hC000_0000;
     post.sec_valid = post_sec_valid_i;
-    post.sec_phase = cmd_sec_i;
+    post.sec_offset = cmd_sec_i;
   end
 
   assign post_valid = post_valid_i && post_slot_i <= LastSlot;

@@ -66,10 +66,15 @@ UPDATE = Struct(("valid", 1), ("from_loop", 1), ("carr_fcw", 32), ("code_fcw", 3
                 ("sec_valid", 1), ("sec_phase", 5))
 CHAN_CMD = Struct(("op", 3), ("chan", 6), ("cfg", SLOT_CFG), ("update", UPDATE))
 LOOP_POST = Struct(("valid", 1), ("chan", 6), ("gen", 8), ("carr_fcw", 32), ("code_fcw", 32),
-                   ("coh_valid", 1), ("coh", 3), ("sec_valid", 1), ("sec_phase", 5))
+                   ("coh_valid", 1), ("coh", 3), ("sec_valid", 1), ("sec_offset", 5))
 FLAGS = Struct(("rsvd", 1), ("lost", 1), ("first", 1), ("slew", 1), ("loop", 1), ("applied", 1))
+ALIGN = Struct(("epoch_mod", 5), ("sec_index", 5), ("coh", 3))
 DUMP_HDR = Struct(("epoch", 32), ("rx_time", 64), ("carr_fcw_used", 32), ("code_fcw_used", 32),
-                  ("carr_fcw_next", 32), ("code_fcw_next", 32), ("gen", 8), ("flags", FLAGS))
+                  ("carr_fcw_next", 32), ("code_fcw_next", 32), ("gen", 8), ("flags", FLAGS),
+                  ("align", ALIGN))
+LOOP_EPOCH_MASK = (1 << 16) - 1
+LOOP_HDR = Struct(("epoch", 16), ("carr_fcw_next", 32), ("code_fcw_next", 32), ("gen", 8),
+                  ("align", ALIGN))
 MBOX_ENTRY_WIDTH = DUMP_HDR.width + 6 * 64
 SNAP = Struct(("chip", 20), ("code_frac", 32), ("epoch", 32), ("carr_cycles", 32),
               ("carr_phase", 32), ("carr_fcw", 32), ("code_fcw", 32), ("slewing", 1),
@@ -163,6 +168,9 @@ def chip_value(bit, nh):
 
 @dataclass
 class Update:
+    """A STEER or loop post. A loop post's sec_phase is the offset from the epoch count at which
+    it lands, a STEER's the absolute index."""
+
     carr_fcw: int = 0
     code_fcw: int = 0
     slew_chips: int = 0
@@ -264,10 +272,14 @@ class CorrModel:
         epoch_sample = not init and ch.stepped and ch.chip % epoch_len == 0
         dump = epoch_sample and coh_boundary(ch.coh, self.sec_of(ch, epoch))
         update = ch.pending if dump else None
+        align = dict(epoch_mod=epoch % SEC_PERIOD, sec_index=self.sec_of(ch, epoch), coh=ch.coh)
         if update is not None:
             ch.pending = None
             if update.sec_valid:
-                ch.sec_epoch, ch.sec_index = epoch, update.sec_phase
+                index = update.sec_phase
+                if update.from_loop:
+                    index = (epoch + update.sec_phase) % SEC_PERIOD
+                ch.sec_epoch, ch.sec_index = epoch, index
 
         # replicas from the code phase of this sample
         half = ch.cfg["half_spacing"]
@@ -301,7 +313,8 @@ class CorrModel:
                          code_fcw_next=code_next,
                          flags=dict(applied=int(update is not None),
                                     loop=int(update is not None and update.from_loop),
-                                    slew=int(ch.slew_seen), first=int(ch.first))),
+                                    slew=int(ch.slew_seen), first=int(ch.first)),
+                         align=align),
                 sums=[(a[0] & MASK32, a[1] & MASK32) for a in ch.acc], cycle=cycle)
             ch.acc = [[0, 0] for _ in range(6)]
         for k in range(6):

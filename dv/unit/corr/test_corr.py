@@ -5,18 +5,16 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from corr_model import (CHAN_CMD, FLAGS, LOOP_POST, MASK32, MASK64, MBOX_ENTRY_WIDTH, NUM_SLOTS,
-                        OP_CLOSE, OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN, OP_STEER, PIPE_COMMIT, SIG_CA,
-                        SIG_L2C, SIG_L5, SNAP_WR, STATUS, CorrModel, Event, Struct, Update,
-                        unpack_entry)
+from corr_model import (CHAN_CMD, FLAGS, LOOP_EPOCH_MASK, LOOP_HDR, LOOP_POST, MASK32, MASK64,
+                        MBOX_ENTRY_WIDTH, NUM_SLOTS, OP_CLOSE, OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN,
+                        OP_STEER, PIPE_COMMIT, SIG_CA, SIG_L2C, SIG_L5, SNAP_WR, STATUS, CorrModel,
+                        Event, Update, unpack_entry)
 
 NUM_ENGINES = 2
 CHANS = NUM_ENGINES * NUM_SLOTS
 FIRST_STROBE = 20
 REC_BEATS = 8
 REC_DUMP = 1
-LOOP_HDR = Struct(("epoch", 32), ("carr_fcw_next", 32), ("code_fcw_next", 32), ("gen", 8),
-                  ("applied", 1), ("from_loop", 1))
 
 
 def unpack_sums(word):
@@ -176,7 +174,7 @@ async def run_dut(dut, scenario):
             dut.post_i.value = LOOP_POST.pack(dict(valid=1, chan=e.chan, gen=e.gen,
                                                    carr_fcw=u.carr_fcw, code_fcw=u.code_fcw,
                                                    coh_valid=u.coh_valid, coh=u.coh,
-                                                   sec_valid=u.sec_valid, sec_phase=u.sec_phase))
+                                                   sec_valid=u.sec_valid, sec_offset=u.sec_phase))
         else:
             dut.post_i.value = 0
         rec_take = takes[0].chan if takes else rec_next
@@ -286,7 +284,7 @@ def expect_dump(log, chan, got, want, keys=None):
 
 
 RECORD_KEYS = ("epoch", "rx_time")
-LOOP_KEYS = ("epoch", "carr_fcw_next", "code_fcw_next", "gen")
+LOOP_KEYS = ("epoch", "carr_fcw_next", "code_fcw_next", "gen", "align")
 
 
 def expect_loop_queue(chan, dumps, written_cycles, takes):
@@ -311,19 +309,19 @@ def expect_loop_queue(chan, dumps, written_cycles, takes):
     return events, reads
 
 
-def loop_as_entry(got):
-    """A loop read in the shape of a mailbox entry: its two flags and the header fields it has."""
-    hdr, sums = got
-    flags = dict(rsvd=0, lost=0, first=0, slew=0, loop=hdr["from_loop"], applied=hdr["applied"])
-    return dict((key, hdr[key]) for key in LOOP_KEYS) | dict(flags=flags), sums
+def loop_fields(hdr):
+    """The header fields of a mailbox entry that a loop read gets."""
+    fields = {key: hdr[key] for key in LOOP_KEYS}
+    fields["epoch"] &= LOOP_EPOCH_MASK
+    return fields
 
 
 def expect_loop(log, chan, got, want):
-    hdr, sums = loop_as_entry(got)
-    want_flags = want["hdr"]["flags"]
-    want_two = dict(lost=0, first=0, slew=0, loop=want_flags["loop"], applied=want_flags["applied"])
-    expect_dump(log, chan, (hdr, sums), dict(hdr=dict(want["hdr"], flags=want_two), sums=want["sums"]),
-                keys=LOOP_KEYS)
+    hdr, sums = got
+    epoch = want["hdr"]["epoch"]
+    for key, value in loop_fields(want["hdr"]).items():
+        assert hdr[key] == value, f"chan {chan} epoch {epoch}: loop {key} {hdr[key]} != {value}"
+    assert sums == want["sums"], f"chan {chan} epoch {epoch}: loop sums {sums} != {want['sums']}"
 
 
 async def check(dut, scenario, model, seen):
@@ -780,9 +778,7 @@ async def test_mailbox_fcws_at_handover(dut):
         # the loops see the same entry first
         loop_entries = sc.seen["loop"][chan]
         assert loop_entries, f"chan {chan}: no loop entry"
-        loop_hdr, _ = loop_as_entry(loop_entries[0])
-        assert loop_hdr == {key: hdr[key] for key in loop_hdr if key != "flags"} | dict(
-            flags=dict(hdr["flags"], rsvd=0, lost=0, first=0, slew=0)), f"chan {chan}: first loop entry differs"
+        assert loop_entries[0][0] == loop_fields(hdr), f"chan {chan}: first loop entry differs"
 
 
 @cocotb.test()
