@@ -7,8 +7,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from corr_model import (CHAN_CMD, FLAGS, LOOP_EPOCH_MASK, LOOP_HDR, LOOP_POST, MASK32, MASK64,
                         MBOX_ENTRY_WIDTH, NUM_SLOTS, OP_CLOSE, OP_LOOPS_OFF, OP_LOOPS_ON, OP_OPEN,
-                        OP_STEER, PIPE_COMMIT, SIG_CA, SIG_L2C, SIG_L5, SNAP_WR, STATUS, CorrModel,
-                        Event, Update, unpack_entry)
+                        OP_STEER, PIPE_COMMIT, SEC_PERIOD, SIG_CA, SIG_L2C, SIG_L5, SNAP_WR, STATUS,
+                        CorrModel, Event, Update, unpack_entry)
 
 NUM_ENGINES = 2
 CHANS = NUM_ENGINES * NUM_SLOTS
@@ -74,6 +74,51 @@ def steer_event(rng, cycle, chan, slew_chips=0, slew_frac=0, coh=None, sec=None)
     return Event(cycle, "cmd", chan, OP_STEER, update=update)
 
 
+def loop_post(rng, cycle, chan, offset=None, coh=None):
+    update = Update(carr_fcw=rng.getrandbits(32),
+                    code_fcw=rng.randint(int(0.55 * 2**32), int(0.97 * 2**32)))
+    if coh is not None:
+        update.coh_valid, update.coh = 1, coh
+    if offset is not None:
+        update.sec_valid, update.sec_phase = 1, offset
+    return Event(cycle, "post", chan, update=update)
+
+
+def free_cycle(used, cycle):
+    while cycle in used:
+        cycle += 1
+    used.add(cycle)
+    return cycle
+
+
+COH_EPOCHS = [1, 2, 4, 5, 10, 20]
+
+
+def expect_align(chan, hdr, offset, coh, what):
+    """Alignment of an entry whose secondary index is its epoch count plus offset, modulo 20."""
+    epoch = hdr["epoch"]
+    want = dict(epoch_mod=epoch % SEC_PERIOD, sec_index=(epoch + offset) % SEC_PERIOD, coh=coh)
+    assert hdr["align"] == want, f"chan {chan} epoch {epoch} ({what}): align {hdr['align']} != {want}"
+
+
+def expect_schedule(chan, entries, land, offset, coh, what):
+    """Dumps after the landing epoch: every dump epoch whose index is a multiple of the length."""
+    epoch = land
+    for hdr in entries:
+        epoch += 1
+        while (epoch + offset) % SEC_PERIOD % COH_EPOCHS[coh]:
+            epoch += 1
+        assert hdr["epoch"] == epoch, \
+            f"chan {chan} ({what}): dump at epoch {hdr['epoch']}, expected {epoch}"
+        expect_align(chan, hdr, offset, coh, what)
+
+
+def loop_offsets(seen, chan, first):
+    """Offset and length that the loops would find in each read of a dump epoch after first."""
+    return [((hdr["align"]["sec_index"] - hdr["align"]["epoch_mod"]) % SEC_PERIOD, hdr["align"]["coh"])
+            for hdr, _ in seen["loop"][chan] if hdr["epoch"] > first]
+
+
 class Scenario:
     def __init__(self, seed, samples, tic_period=0, manual=()):
         self.rng = random.Random(seed)
@@ -100,11 +145,14 @@ class Scenario:
         return self.strobes[n] + 1 + chan % NUM_SLOTS
 
 
-def loop_scenario(seed, samples, manual=()):
-    """Every channel open on a 31-chip C/A code and in loop mode, and the model's run of it."""
+def loop_scenario(seed, samples, manual=(), l5=()):
+    """Every channel open on a 31-chip C/A code (or L5) and in loop mode, and the model's run of it."""
     sc = Scenario(seed=seed, samples=samples, manual=manual)
     for chan in range(CHANS):
-        sc.events.append(open_event(sc.rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
+        if chan in l5:
+            sc.events.append(open_event(sc.rng, 2 + chan, chan, sig=SIG_L5))
+        else:
+            sc.events.append(open_event(sc.rng, 2 + chan, chan, sig=SIG_CA, code_len=31))
         sc.events.append(Event(40 + chan, "cmd", chan, OP_LOOPS_ON))
     return sc, sc.model()
 
@@ -271,6 +319,10 @@ def dump_fields(entry):
     return hdr, flags, sums
 
 
+def show(value):
+    return f"{value:#x}" if isinstance(value, int) else str(value)
+
+
 def expect_dump(log, chan, got, want, keys=None):
     """Compares the fields that a reader gets (all of the header when keys is None)."""
     hdr, flags, sums = dump_fields(got)
@@ -278,7 +330,8 @@ def expect_dump(log, chan, got, want, keys=None):
     want_flags = dict(want_hdr.pop("flags"))
     for key, value in want_hdr.items():
         if keys is None or key in keys:
-            assert hdr[key] == value, f"chan {chan} epoch {want_hdr['epoch']}: {key} {hdr[key]:#x} != {value:#x}"
+            assert hdr[key] == value, \
+                f"chan {chan} epoch {want_hdr['epoch']}: {key} {show(hdr[key])} != {show(value)}"
     assert flags == want_flags, f"chan {chan} epoch {want_hdr['epoch']}: flags {flags} != {want_flags}"
     assert sums == want["sums"], f"chan {chan} epoch {want_hdr['epoch']}: sums {sums} != {want['sums']}"
 
@@ -637,6 +690,294 @@ async def test_loop_queued_once_across_loops_off_on(dut):
             f"chan {chan}: queued in cycles {inside} while held, expected once in cycle {queued}"
         takes = [c for c in seen["loop_takes"][chan] if c > last]
         assert takes, f"chan {chan}: no take after the hold"
+
+
+@cocotb.test()
+async def test_loop_offset_lands_late(dut):
+    """Loop posts of an offset and a length that land two to four dump epochs after their dump."""
+    sc, _ = loop_scenario(seed=149, samples=5600, l5={3, 10, 11, 14})
+    rng = sc.rng
+    used = {e.cycle for e in sc.events}
+
+    # every third channel runs on an earlier offset at 2 epochs, odd channels get a replaced post
+    plans = {}
+    for chan in range(CHANS):
+        plans[chan] = dict(before=(rng.randint(1, 19), 1) if chan % 3 == 2 else (0, 0),
+                           late=1 + chan % 3, replace=chan % 2 == 1, offset=rng.randint(1, 19),
+                           coh=[5, 4, 3, 2, 1, 2][chan % 6])
+    for chan, plan in plans.items():
+        if plan["before"] != (0, 0):
+            sc.events.append(loop_post(rng, free_cycle(used, 1500 + 20 * chan), chan, *plan["before"]))
+    probe = sc.model()
+
+    # The post answers the first dump after 6000 and comes after the visit of the dump epoch that
+    # follows it, one to three dump epochs late.
+    for chan, plan in plans.items():
+        dumps = [d for d in probe.dumps[chan] if d["cycle"] > 6000 + 30 * chan]
+        waited, landing = dumps[plan["late"]], dumps[plan["late"] + 1]
+        middle = (waited["cycle"] + landing["cycle"]) // 2
+        if plan["replace"]:
+            offset = (plan["offset"] + rng.randint(1, 19)) % SEC_PERIOD
+            coh = (plan["coh"] + rng.randint(1, 5)) % 6
+            sc.events.append(loop_post(rng, free_cycle(used, middle - 80), chan, offset, coh))
+        sc.events.append(loop_post(rng, free_cycle(used, middle), chan, plan["offset"], plan["coh"]))
+        plan.update(answered=dumps[0]["hdr"]["epoch"], land=landing["hdr"]["epoch"])
+    sc.events.sort(key=lambda e: e.cycle)
+    await play(dut, sc)
+
+    for chan, plan in plans.items():
+        entries = [hdr for hdr, _ in sc.seen["written"][chan]]
+        land = plan["land"]
+        applied = [hdr["epoch"] for hdr in entries
+                   if hdr["flags"]["applied"] and hdr["epoch"] > plan["answered"]]
+        assert applied == [land], f"chan {chan}: updates applied at epochs {applied}, expected {land}"
+        at = [hdr["epoch"] for hdr in entries].index(land)
+        assert entries[at - plan["late"] - 1]["epoch"] == plan["answered"], f"chan {chan}: dumps moved"
+
+        # before and at the landing epoch the old index and length hold
+        offset, coh = plan["before"]
+        expect_align(chan, entries[at - 1], offset, coh, "before the landing epoch")
+        expect_align(chan, entries[at], offset, coh, "landing epoch")
+        assert entries[at]["flags"]["loop"] == 1
+
+        # from there the index is the landing epoch count plus the offset
+        after = entries[at + 1:]
+        assert len(after) >= 2, f"chan {chan}: {len(after)} dumps after the landing epoch"
+        expect_schedule(chan, after, land, plan["offset"], plan["coh"], "after the landing epoch")
+        reads = loop_offsets(sc.seen, chan, land)
+        assert reads and set(reads) == {(plan["offset"], plan["coh"])}, \
+            f"chan {chan}: loop reads after epoch {land} give offsets and lengths {set(reads)}"
+
+
+@cocotb.test()
+async def test_steer_index_after_loop_post(dut):
+    """A STEER's secondary index is absolute, after a loop post that landed or that LOOPS dropped."""
+    sc, _ = loop_scenario(seed=151, samples=2600)
+    rng = sc.rng
+    used = {e.cycle for e in sc.events}
+    plans = {}
+    for chan in range(CHANS):
+        plans[chan] = dict(offset=rng.randint(1, 19), coh=rng.randint(0, 2), dropped=chan % 2 == 1,
+                           sec=rng.randint(0, 19), steer_coh=rng.randint(0, 3))
+        if not plans[chan]["dropped"]:
+            sc.events.append(loop_post(rng, free_cycle(used, 1500 + 20 * chan), chan,
+                                       plans[chan]["offset"], plans[chan]["coh"]))
+    probe = sc.model()
+
+    # A dropped post is followed in its own gap by LOOPS off, STEER and LOOPS on. The STEER must
+    # land at an epoch count that is not a multiple of 20, where an offset would give another index.
+    for chan, plan in plans.items():
+        dumps = [d for d in probe.dumps[chan] if d["cycle"] > 5000 + 30 * chan]
+        gap = next(k for k in range(len(dumps) - 1) if dumps[k + 1]["hdr"]["epoch"] % SEC_PERIOD
+                   and dumps[k + 1]["cycle"] - dumps[k]["cycle"] > 250)
+        first = dumps[gap]["cycle"] + 40
+        if plan["dropped"]:
+            sc.events.append(loop_post(rng, free_cycle(used, first), chan, plan["offset"], plan["coh"]))
+        off = free_cycle(used, first + 40)
+        steer = free_cycle(used, off + 40)
+        on = free_cycle(used, steer + 40)
+        assert on < dumps[gap + 1]["cycle"] - 20
+        sc.events += [Event(off, "cmd", chan, OP_LOOPS_OFF),
+                      steer_event(rng, steer, chan, coh=plan["steer_coh"], sec=plan["sec"]),
+                      Event(on, "cmd", chan, OP_LOOPS_ON)]
+        plan["land"] = dumps[gap + 1]["hdr"]["epoch"]
+    sc.events.sort(key=lambda e: e.cycle)
+    await play(dut, sc)
+
+    for chan, plan in plans.items():
+        entries = [hdr for hdr, _ in sc.seen["written"][chan]]
+        land = plan["land"]
+        steered = [hdr["epoch"] for hdr in entries
+                   if hdr["flags"]["applied"] and not hdr["flags"]["loop"]]
+        assert steered == [land], f"chan {chan}: STEER applied at epochs {steered}, expected {land}"
+        looped = [hdr["epoch"] for hdr in entries if hdr["flags"]["loop"]]
+        assert len(looped) == (0 if plan["dropped"] else 1), f"chan {chan}: loop posts applied at {looped}"
+
+        at = [hdr["epoch"] for hdr in entries].index(land)
+        offset, coh = (0, 0) if plan["dropped"] else (plan["offset"], plan["coh"])
+        expect_align(chan, entries[at - 1], offset, coh, "before the STEER")
+        expect_align(chan, entries[at], offset, coh, "STEER epoch")
+
+        # the STEER's index belongs to the landing epoch itself
+        steer_offset = (plan["sec"] - land) % SEC_PERIOD
+        assert steer_offset != plan["sec"], f"chan {chan}: STEER at epoch {land}"
+        after = entries[at + 1:]
+        assert len(after) >= 2, f"chan {chan}: {len(after)} dumps after the STEER"
+        expect_schedule(chan, after, land, steer_offset, plan["steer_coh"], "after the STEER")
+        reads = loop_offsets(sc.seen, chan, land)
+        assert reads and set(reads) == {(steer_offset, plan["steer_coh"])}, \
+            f"chan {chan}: loop reads after epoch {land} give offsets and lengths {set(reads)}"
+
+
+@cocotb.test()
+async def test_align_over_restart_and_skipped_dumps(dut):
+    """Loop reads after skipped dumps and after an OPEN restart carry the newest entry's alignment."""
+    held = [1, 4, 6, 10, 13, 17]
+    restarted = {4, 10, 17}
+    sc, _ = loop_scenario(seed=157, samples=3200)
+    rng = sc.rng
+    used = {e.cycle for e in sc.events}
+    plans = {chan: dict(first=(rng.randint(1, 19), rng.randint(1, 3)),
+                        second=(rng.randint(1, 19), rng.randint(0, 2))) for chan in held}
+
+    def written(model, chan):
+        return [(d["cycle"] + PIPE_COMMIT, d) for d in model.dumps[chan]]
+
+    def landed(model, chan, after):
+        return next(k for k, (cycle, d) in enumerate(written(model, chan))
+                    if cycle > after and d["hdr"]["flags"]["applied"])
+
+    # First window: the loops skip the dump where a post lands and the one after it.
+    for chan in held:
+        sc.events.append(loop_post(rng, free_cycle(used, 1500 + 20 * chan), chan, *plans[chan]["first"]))
+    probe = sc.model()
+    for chan in held:
+        cycles = [cycle for cycle, _ in written(probe, chan)]
+        k = landed(probe, chan, 1500)
+        sc.loop_hold[chan] = [(cycles[k - 1] + 60, cycles[k + 2] + 60)]
+
+    # Restarted channels are opened again between dumps, after the first window, and handed back
+    # to the loops two dumps later. The others keep running.
+    for chan in sorted(restarted):
+        cycles = [cycle for cycle, _ in written(probe, chan)]
+        k = landed(probe, chan, 1500)
+        sc.events.append(open_event(rng, free_cycle(used, (cycles[k + 4] + cycles[k + 5]) // 2), chan,
+                                    sig=SIG_CA, code_len=31))
+    probe = sc.model()
+    for chan in sorted(restarted):
+        opened = max(e.cycle for e in sc.events if e.chan == chan and e.op == OP_OPEN)
+        cycles = [cycle for cycle, _ in written(probe, chan) if cycle > opened]
+        sc.events.append(Event(free_cycle(used, (cycles[1] + cycles[2]) // 2), "cmd", chan, OP_LOOPS_ON))
+        plans[chan]["opened"] = opened
+
+    # Second window: the loops skip the dump where a second post lands and the one after it.
+    probe = sc.model()
+    for chan in held:
+        start = max([e.cycle for e in sc.events if e.chan == chan] + [sc.loop_hold[chan][0][1]]) + 600
+        cycles = [cycle for cycle, _ in written(probe, chan) if cycle > start]
+        sc.events.append(loop_post(rng, free_cycle(used, (cycles[0] + cycles[1]) // 2 - 100), chan,
+                                   *plans[chan]["second"]))
+    probe = sc.model()
+    for chan in held:
+        start = max(e.cycle for e in sc.events if e.chan == chan)
+        cycles = [cycle for cycle, _ in written(probe, chan)]
+        k = landed(probe, chan, start)
+        sc.loop_hold[chan].append((cycles[k - 1] + 60, cycles[k + 2] + 60))
+    sc.events.sort(key=lambda e: e.cycle)
+    await play(dut, sc)
+
+    seen = sc.seen
+    for chan in held:
+        plan = plans[chan]
+        entries = list(zip(seen["written_cycles"][chan], (hdr for hdr, _ in seen["written"][chan])))
+        reads = list(zip(seen["loop_takes"][chan], (hdr for hdr, _ in seen["loop"][chan])))
+        windows = sc.loop_hold[chan]
+
+        # the first read after each window is the newest dump, at the posted offset and length
+        for (first, last), (offset, coh) in zip(windows, (plan["first"], plan["second"])):
+            take, read = next((c, hdr) for c, hdr in reads if c > last)
+            skipped = [hdr for c, hdr in entries if first < c < take]
+            assert len(skipped) >= 3, f"chan {chan}: {len(skipped)} dumps in the window"
+            assert any(hdr["flags"]["applied"] for hdr in skipped[:-1])
+            assert read == loop_fields(skipped[-1]), f"chan {chan}: read {read} after the window"
+            expect_align(chan, skipped[-1], offset, coh, "newest dump after the window")
+
+        if chan not in restarted:
+            continue
+
+        # after the restart the count and index start again at 0, and the length at one epoch
+        after = [hdr for c, hdr in entries if c > plan["opened"]]
+        assert after[0]["epoch"] == 1 and after[0]["flags"]["first"]
+        old = [hdr for c, hdr in entries if c <= plan["opened"]]
+        back = next(hdr for c, hdr in reads if c > plan["opened"])
+        assert back["epoch"] < old[-1]["epoch"] and back == loop_fields(after[2]), \
+            f"chan {chan}: first read after the restart {back}"
+        expect_align(chan, back, 0, 0, "first read after the restart")
+        for hdr in after:
+            if hdr["flags"]["applied"]:
+                break
+            expect_align(chan, hdr, 0, 0, "after the restart")
+
+
+@cocotb.test()
+async def test_loop_offset_at_dump_visit(dut):
+    """Loop posts from three cycles before a dump visit to three after it use the count where they land."""
+    sc, probe = loop_scenario(seed=163, samples=2000)
+    rng = sc.rng
+    used = {e.cycle for e in sc.events}
+
+    # even channels have an earlier post pending for that dump, which the new post replaces when
+    # the visit sees it
+    plans = {}
+    for chan in range(CHANS):
+        delta = chan % 7 - 3
+        dump = next(d for d in probe.dumps[chan]
+                    if d["cycle"] > 3000 + 60 * chan and d["cycle"] + delta not in used)
+        if chan % 2 == 0:
+            sc.events.append(loop_post(rng, free_cycle(used, dump["cycle"] - 150), chan,
+                                       rng.randint(1, 19), 0))
+        epoch = dump["hdr"]["epoch"]
+        land = epoch + (delta >= 0)
+        plans[chan] = dict(offset=rng.randint(1, 19), coh=rng.randint(0, 2), epoch=epoch, land=land,
+                           applied=[epoch, land] if chan % 2 == 0 and delta >= 0 else [land])
+        used.add(dump["cycle"] + delta)
+        sc.events.append(loop_post(rng, dump["cycle"] + delta, chan, plans[chan]["offset"],
+                                   plans[chan]["coh"]))
+    sc.events.sort(key=lambda e: e.cycle)
+    await play(dut, sc)
+
+    for chan, plan in plans.items():
+        entries = [hdr for hdr, _ in sc.seen["written"][chan]]
+        land = plan["land"]
+        applied = [hdr["epoch"] for hdr in entries
+                   if hdr["flags"]["applied"] and hdr["epoch"] >= plan["epoch"]]
+        assert applied == plan["applied"], \
+            f"chan {chan}: updates applied at epochs {applied}, expected {plan['applied']}"
+        at = [hdr["epoch"] for hdr in entries].index(land)
+        after = entries[at + 1:]
+        assert len(after) >= 2, f"chan {chan}: {len(after)} dumps after the landing epoch"
+        expect_schedule(chan, after, land, plan["offset"], plan["coh"], "after the landing epoch")
+
+
+@cocotb.test()
+async def test_align_past_16_bit_epochs(dut):
+    """Alignment and loaded indices follow the whole epoch count past 65,536 epochs."""
+    sc = Scenario(seed=167, samples=66200)
+    rng = sc.rng
+    chans = {0: (7, 13), 10: (16, 3)}
+    for chan in chans:
+        event = open_event(rng, 2 + chan, chan, sig=SIG_CA, band=0, rec_en=0, code_len=1)
+        event.update.code_fcw = 0xFF000000
+        post = loop_post(rng, 2000 + chan, chan, chans[chan][0], 5)
+        post.update.code_fcw = 0xFF000000
+        sc.events += [event, Event(40 + chan, "cmd", chan, OP_LOOPS_ON), post]
+    probe = sc.model()
+
+    # the second post lands at the first dump epoch after 65,540
+    lands = {}
+    for chan, (_, offset) in chans.items():
+        dumps = probe.dumps[chan]
+        k = next(k for k, d in enumerate(dumps) if d["hdr"]["epoch"] > 65540)
+        post = loop_post(rng, (dumps[k - 1]["cycle"] + dumps[k]["cycle"]) // 2, chan, offset, 3)
+        post.update.code_fcw = 0xFF000000
+        sc.events.append(post)
+        lands[chan] = dumps[k]["hdr"]["epoch"]
+    sc.events.sort(key=lambda e: e.cycle)
+    await play(dut, sc)
+
+    for chan, (first, second) in chans.items():
+        entries = [hdr for hdr, _ in sc.seen["written"][chan]]
+        applied = [hdr["epoch"] for hdr in entries if hdr["flags"]["applied"]]
+        assert len(applied) == 2 and applied[1] == lands[chan], \
+            f"chan {chan}: updates applied at epochs {applied}"
+        at = [hdr["epoch"] for hdr in entries].index(applied[0])
+        stop = [hdr["epoch"] for hdr in entries].index(applied[1])
+        expect_schedule(chan, entries[at + 1:stop + 1], applied[0], first, 5, "first offset")
+        expect_schedule(chan, entries[stop + 1:], applied[1], second, 3, "second offset")
+        assert entries[-1]["epoch"] > applied[1] + 20, \
+            f"chan {chan}: last dump at epoch {entries[-1]['epoch']}"
+        reads = [hdr["epoch"] for hdr, _ in sc.seen["loop"][chan]]
+        assert any(b < a for a, b in zip(reads, reads[1:])), f"chan {chan}: loop epochs never wrapped"
 
 
 @cocotb.test()
