@@ -22,7 +22,13 @@ CARRIER_FCW = 11
 CODE_FCW = 12
 PROMPT_I = 13
 PROMPT_Q = 14
-COLUMNS = 15
+# dump hidden from the loops, and the loop state after the dumps up to the previous epoch
+SKIPPED = 15
+AMP = 16
+BIN = 17
+FREQ = 18
+HIST = 19
+COLUMNS = 20
 
 
 def read_records(path, epochs, channels):

@@ -57,6 +57,12 @@ module tb_loop;
   int skip_period;
   int skip_long;
   int idle_limit;
+  int hold_min[NumChannels];
+  int hold_max[NumChannels];
+  int gap_kind[NumChannels];
+  int gap_from[NumChannels];
+  int gap_len[NumChannels];
+  int gap_step_milli[NumChannels];
   logic py_cfg_valid;
   chan_t py_cfg_chan;
   loop_cfg_t py_cfg;
@@ -79,6 +85,9 @@ module tb_loop;
   int port_waits;
   int stalled_epoch;
   int skipped;
+  int replaced_of[NumChannels];
+  int gap_base[NumChannels];
+  int held_lost;
   int j_of[NumChannels];
   int t_of[NumChannels];
   coh_e coh_now[NumChannels];
@@ -216,12 +225,11 @@ module tb_loop;
 
   function automatic mbox_loop_t loop_view(mbox_entry_t full);
     mbox_loop_t view;
-    view.epoch = full.hdr.epoch;
+    view.epoch = full.hdr.epoch[LoopEpochWidth-1:0];
     view.carr_fcw_next = full.hdr.carr_fcw_next;
     view.code_fcw_next = full.hdr.code_fcw_next;
     view.gen = full.hdr.gen;
-    view.applied = full.hdr.flags.applied;
-    view.from_loop = full.hdr.flags.loop;
+    view.align = full.hdr.align;
     view.sums = full.sums;
     return view;
   endfunction
@@ -276,6 +284,38 @@ module tb_loop;
     end
   end
 
+  // Posts of a channel with a hold wait in a queue for hold_min to hold_max epochs each, and
+  // become pending in order at the start of the epoch they are due. A post that falls due with a
+  // later one is replaced before it lands, as a late post is in the correlator.
+  localparam int HoldDepth = 16;
+  localparam int NoGap = -1000000;
+  loop_post_t held[NumChannels][HoldDepth];
+  int held_due[NumChannels][HoldDepth];
+  int held_count[NumChannels];
+  int last_due[NumChannels];
+  loop_post_t last_post[NumChannels];
+  int unsigned hold_state;
+
+  function automatic int hold_draw(int ch);
+    hold_state = hold_state * 32'd1664525 + 32'd1013904223;
+    return hold_min[ch] + int'({16'd0, hold_state[31:16]}) % (hold_max[ch] - hold_min[ch] + 1);
+  endfunction
+
+  // the correlator's rules for a loop post written to the pending register
+  function automatic void make_pending(loop_post_t p);
+    if (p.gen == gen[p.chan] && loop_mode[p.chan] && !(pend_valid[p.chan] && !pend_loop[p.chan])) begin
+      if (pend_valid[p.chan]) replaced_of[p.chan]++;
+      pend_valid[p.chan] = 1'b1;
+      pend_loop[p.chan] = 1'b1;
+      pend[p.chan].carr_fcw = p.carr_fcw;
+      pend[p.chan].code_fcw = p.code_fcw;
+      pend[p.chan].coh_valid = p.coh_valid;
+      pend[p.chan].coh = p.coh;
+      pend[p.chan].sec_valid = p.sec_valid;
+      pend[p.chan].sec_phase = p.sec_offset;
+    end
+  endfunction
+
   // takes and posts
   always @(posedge clk) begin
     if (take) begin
@@ -285,25 +325,72 @@ module tb_loop;
       mbox_flag[take_sel] <= 1'b0;
     end
     if (post.valid) begin
+      int ch;
+      int due;
+      ch = int'(post.chan);
       last_post_cycle <= cycle;
       posts <= posts + 1;
-      if (posted_now[post.chan] || !dumped[post.chan]) begin
+      if (posted_now[ch] || !dumped[ch]) begin
         extra_posts <= extra_posts + 1;
       end
-      posted_now[post.chan] <= 1'b1;
-      if (post.gen == gen[post.chan] && loop_mode[post.chan] &&
-          !(pend_valid[post.chan] && !pend_loop[post.chan])) begin
-        pend_valid[post.chan] <= 1'b1;
-        pend_loop[post.chan] <= 1'b1;
-        pend[post.chan].carr_fcw <= post.carr_fcw;
-        pend[post.chan].code_fcw <= post.code_fcw;
-        pend[post.chan].coh_valid <= post.coh_valid;
-        pend[post.chan].coh <= post.coh;
-        pend[post.chan].sec_valid <= post.sec_valid;
-        pend[post.chan].sec_phase <= post.sec_phase;
+      posted_now[ch] <= 1'b1;
+      last_post[ch] = post;
+
+      due = epoch_now + 1;
+      if (hold_max[ch] > 0) begin
+        due = epoch_now + 1 + hold_draw(ch);
+        if (due < last_due[ch]) due = last_due[ch];
+        last_due[ch] = due;
+        if (held_count[ch] < HoldDepth) begin
+          held[ch][held_count[ch]] = post;
+          held_due[ch][held_count[ch]] = due;
+          held_count[ch]++;
+        end else begin
+          held_lost++;
+        end
+      end else begin
+        make_pending(post);
+      end
+
+      // gap windows that start from the epoch where a post of the long length or a secondary
+      // phase first becomes pending
+      if (gap_base[ch] == NoGap && ((gap_kind[ch] == 2 && post.coh_valid && post.coh != Coh1) ||
+                                    (gap_kind[ch] == 3 && post.sec_valid))) begin
+        gap_base[ch] = due;
       end
     end
   end
+
+  task automatic release_held(int k);
+    for (int ch = 0; ch < channels; ch++) begin
+      while (held_count[ch] > 0 && held_due[ch][0] <= k) begin
+        make_pending(held[ch][0]);
+        for (int n = 1; n < held_count[ch]; n++) begin
+          held[ch][n-1] = held[ch][n];
+          held_due[ch][n-1] = held_due[ch][n];
+        end
+        held_count[ch]--;
+      end
+    end
+  endtask
+
+  function automatic logic in_gap(int ch, int k);
+    int first;
+    if (gap_kind[ch] == 0 || gap_base[ch] == NoGap) return 1'b0;
+    first = gap_base[ch] + gap_from[ch];
+    return k >= first && k < first + gap_len[ch];
+  endfunction
+
+  function automatic cph_loop_pkg::loop_state_t loop_state(int ch);
+    return cph_loop_pkg::loop_state_t'(dut.u_state_ram.mem_q[ch][$bits(cph_loop_pkg::loop_state_t)-1:0]);
+  endfunction
+
+  function automatic int hist_sum(cph_loop_pkg::loop_state_t state);
+    int sum;
+    sum = 0;
+    for (int n = 0; n < SecPeriod; n++) sum += int'(state.hist[n]);
+    return sum;
+  endfunction
 
   always @(posedge clk) begin
     if (load_noise) begin
@@ -494,6 +581,8 @@ module tb_loop;
     int index;
     int applied_coh;
     int applied_sec;
+    coh_e coh_dumped;
+    cph_loop_pkg::loop_state_t state;
     cplx_t tracked;
     string path;
 
@@ -512,11 +601,13 @@ module tb_loop;
     port_waits = 0;
     stalled_epoch = 0;
     skipped = 0;
+    held_lost = 0;
     dumped = '0;
     skip_now = '0;
     seeding = '0;
     rate_true = real'(dopp_rate_mhz) / 1000.0;
     random_state = data_seed;
+    hold_state = data_seed ^ 32'h5BD1E995;
     if (record_on != 0) begin
       if (!$value$plusargs("result_file=%s", path)) $fatal(1, "no +result_file");
       result_fd = $fopen(path, "w");
@@ -530,6 +621,10 @@ module tb_loop;
       code_err[ch] = real'(code_offset_milli) / 1000.0;
       carr_fcw[ch] = hz_fcw(dopp);
       code_fcw[ch] = 32'($rtoi(chip_rate() * (1.0 + dopp / carrier()) * Fcw / SampleRate + 0.5));
+      held_count[ch] = 0;
+      last_due[ch] = 0;
+      replaced_of[ch] = 0;
+      gap_base[ch] = (gap_kind[ch] == 1) ? 0 : NoGap;
       j_of[ch] = 0;
       t_of[ch] = (nh_on != 0) ? (ch + nh_base) % SecPeriod : 0;
       coh_now[ch] = Coh1;
@@ -557,7 +652,12 @@ module tb_loop;
       @(negedge clk);
       epoch_now = k;
       posted_now = '0;
+      release_held(k);
       for (int ch = 0; ch < channels; ch++) begin
+        // a carrier phase step at the start of the gap window
+        if (gap_step_milli[ch] != 0 && gap_base[ch] != NoGap && k == gap_base[ch] + gap_from[ch]) begin
+          phase_err[ch] = phase_err[ch] + real'(gap_step_milli[ch]) / 1000.0;
+        end
         correlate(ch, k);
         used_carr = carr_fcw[ch];
         used_code = code_fcw[ch];
@@ -578,11 +678,13 @@ module tb_loop;
 
         // A skipped dump raises no event and is overwritten by the next one before the loop takes
         // it, as in a mailbox whose channel still waits for the loops.
-        skip_now[ch] = skip_period > 0 && loop_mode[ch] && dumped[ch] && !dut.seed_q[ch] &&
-            (k + 3 * ch) % skip_period == 0 && (skip_long == 0 || length > 1);
+        skip_now[ch] = loop_mode[ch] && dumped[ch] && !dut.seed_q[ch] &&
+            ((skip_period > 0 && (k + 3 * ch) % skip_period == 0 && (skip_long == 0 || length > 1)) ||
+             in_gap(ch, k));
         if (skip_now[ch]) skipped++;
         applied_coh = -1;
         applied_sec = -1;
+        coh_dumped = coh_now[ch];
         if (dumped[ch]) begin
           applied = 1'b0;
           from_loop = 1'b0;
@@ -591,8 +693,10 @@ module tb_loop;
             from_loop = pend_loop[ch];
             carr_fcw[ch] = pend[ch].carr_fcw;
             code_fcw[ch] = pend[ch].code_fcw;
+            // a loop post carries the index less the epoch count, a STEER the index itself
             if (pend[ch].sec_valid) begin
-              j_of[ch] = int'(pend[ch].sec_phase);
+              j_of[ch] = pend_loop[ch] ? (k + int'(pend[ch].sec_phase)) % SecPeriod :
+                  int'(pend[ch].sec_phase);
               applied_sec = j_of[ch];
             end
             if (pend[ch].coh_valid) begin
@@ -625,13 +729,20 @@ module tb_loop;
           mbox[ch].hdr.gen = gen[ch];
           mbox[ch].hdr.flags.applied = applied;
           mbox[ch].hdr.flags.loop = from_loop;
+          mbox[ch].hdr.align.epoch_mod = sec_t'(k % SecPeriod);
+          mbox[ch].hdr.align.sec_index = sec_t'(index);
+          mbox[ch].hdr.align.coh = coh_dumped;
         end
+        // the loop state is that of the dumps up to the previous epoch
         if (record_on != 0) begin
           tracked = (sig_mode == 2) ? mbox[ch].sums[SumPilotPrompt] : mbox[ch].sums[SumDataPrompt];
-          $fdisplay(result_fd, "%0d %0d %.9e %.9e %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", k,
+          state = loop_state(ch);
+          $fdisplay(result_fd, {"%0d %0d %.9e %.9e %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                                " %0d %0d %0d %0d %0d"}, k,
                     ch, last_phase[ch], last_tau[ch], status[ch], dumped[ch], length, index,
                     t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code,
-                    tracked.i, tracked.q);
+                    tracked.i, tracked.q, skip_now[ch], state.amp, state.bin, $signed(state.freq),
+                    hist_sum(state));
         end
       end
 
@@ -669,8 +780,8 @@ module tb_loop;
           missing_posts++;
         end
         if (seeding[ch] && posted_now[ch]) begin
-          if (pend[ch].carr_fcw == mbox[ch].hdr.carr_fcw_next &&
-              pend[ch].code_fcw == mbox[ch].hdr.code_fcw_next) seed_ok++;
+          if (last_post[ch].carr_fcw == mbox[ch].hdr.carr_fcw_next &&
+              last_post[ch].code_fcw == mbox[ch].hdr.code_fcw_next) seed_ok++;
           else seed_bad++;
         end
       end
@@ -682,7 +793,7 @@ module tb_loop;
         hook_seed_ok = posted_now[hook_ch] && seeding[hook_ch] &&
             mbox[hook_ch].hdr.carr_fcw_used + 32'(hook_steer_delta) ==
             mbox[hook_ch].hdr.carr_fcw_next &&
-            pend[hook_ch].carr_fcw == mbox[hook_ch].hdr.carr_fcw_next;
+            last_post[hook_ch].carr_fcw == mbox[hook_ch].hdr.carr_fcw_next;
       end
     end
 

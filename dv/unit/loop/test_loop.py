@@ -113,6 +113,26 @@ def settings(dut, data_seed, **kw):
     defaults.update(kw)
     for name, value in defaults.items():
         getattr(dut, name).value = value
+    per_channel(dut)
+
+
+# per-channel post holds (epochs) and gap windows of dumps hidden from the loops
+GAP_NONE, GAP_EPOCH, GAP_LONG_POST, GAP_SEC_POST = range(4)
+
+
+def per_channel(dut, channels=range(NUM_CH), hold=(0, 0), gap=GAP_NONE, start=0, length=0, step=0.0):
+    """Posts of the channels wait hold[0] to hold[1] epochs before they become pending. Their
+    dumps are hidden from the loops for `length` epochs from `start`, counted from epoch 0
+    (GAP_EPOCH) or from the epoch at which the first post of the long length (GAP_LONG_POST) or
+    of a secondary phase (GAP_SEC_POST) becomes pending. `step` cycles are added to the true
+    carrier phase at the first epoch of the window."""
+    for ch in channels:
+        dut.hold_min[ch].value = hold[0]
+        dut.hold_max[ch].value = hold[1]
+        dut.gap_kind[ch].value = gap
+        dut.gap_from[ch].value = start
+        dut.gap_len[ch].value = length
+        dut.gap_step_milli[ch].value = round(step * 1000)
 
 
 async def load_noise(dut):
@@ -177,7 +197,7 @@ def code_stats(code, start=SETTLE):
 
 def check_harness(dut, log):
     problems = []
-    for name in ("missing_posts", "extra_posts", "bad_takes", "bad_coh"):
+    for name in ("missing_posts", "extra_posts", "bad_takes", "bad_coh", "held_lost"):
         value = int(getattr(dut, name).value)
         if value:
             problems.append(f"{name}={value}")
