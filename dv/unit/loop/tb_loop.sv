@@ -737,12 +737,12 @@ module tb_loop;
         if (record_on != 0) begin
           tracked = (sig_mode == 2) ? mbox[ch].sums[SumPilotPrompt] : mbox[ch].sums[SumDataPrompt];
           state = loop_state(ch);
-          $fdisplay(result_fd, {"%0d %0d %.9e %.9e %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-                                " %0d %0d %0d %0d %0d"}, k,
-                    ch, last_phase[ch], last_tau[ch], status[ch], dumped[ch], length, index,
-                    t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code,
-                    tracked.i, tracked.q, skip_now[ch], state.amp, state.bin, $signed(state.freq),
-                    hist_sum(state));
+          $fwrite(result_fd, "%0d %0d %.9e %.9e %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", k,
+                  ch, last_phase[ch], last_tau[ch], status[ch], dumped[ch], length, index,
+                  t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code,
+                  tracked.i, tracked.q);
+          $fdisplay(result_fd, " %0d %0d %0d %0d %0d", skip_now[ch], state.amp, state.bin,
+                    $signed(state.freq), hist_sum(state));
         end
       end
 

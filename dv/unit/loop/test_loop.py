@@ -145,6 +145,11 @@ async def load_noise(dut):
 async def loops_on(dut, sig, channels=range(NUM_CH), pll_bn=PLL_BN, fll_bn=FLL_BN,
                    dll_bn=DLL_BN, coh_ms=1, **ctrl):
     ctrl_word, coefs = lc.loops(pll_bn, fll_bn, dll_bn, coh_ms, sig=sig, **ctrl)
+    await configure(dut, channels, ctrl_word, coefs)
+    return ctrl_word, coefs
+
+
+async def configure(dut, channels, ctrl_word, coefs):
     value = lc.pack_cfg(ctrl_word, coefs)
     await FallingEdge(dut.clk)
     for ch in channels:
@@ -153,7 +158,6 @@ async def loops_on(dut, sig, channels=range(NUM_CH), pll_bn=PLL_BN, fll_bn=FLL_B
         dut.py_cfg.value = value
         await FallingEdge(dut.clk)
     dut.py_cfg_valid.value = 0
-    return ctrl_word, coefs
 
 
 async def run(dut):
@@ -793,6 +797,325 @@ async def test_skipped_dumps(dut):
 async def test_skipped_long_dumps(dut):
     """Every third dump at 20 ms skipped, which leaves intervals of 40 epochs."""
     await skipped_case(dut, 3, 1, 860)
+
+
+# Late posts and gaps. The posts of a held channel become pending some epochs after the dump that
+# they were formed from, and a gap window hides a channel's dumps from the loops.
+LATE_CN0 = 40
+NO_GAP = -1000000
+
+
+def processed(rows):
+    """Epoch counts of the dumps that the loops took."""
+    return np.flatnonzero((rows[:, rec.DUMP] == 1) & (rows[:, rec.SKIPPED] == 0)) + 1
+
+
+def state_around(rows, epoch, column):
+    """A loop state field before and after the dump of an epoch."""
+    return int(rows[epoch - 1, column]), int(rows[epoch, column])
+
+
+def bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, least):
+    """From the landing of the long length on, every dump ends on a bit edge at the long length."""
+    found = long_length_change(ch, rows, coh_code, status, problems)
+    if found is None:
+        return None
+    change, _, after = found
+    epochs_after = after + 1
+    if not np.all((epochs_after - truth) % coh_ms == 0) or np.any(np.diff(epochs_after) != coh_ms):
+        problems.append(f"ch {ch}: dumps after epoch {change + 1} at {epochs_after[:6]}...")
+    if np.any(rows[after, rec.LENGTH] != coh_ms):
+        problems.append(f"ch {ch}: dump lengths {sorted(set(rows[after, rec.LENGTH]))}")
+    if len(after) < least:
+        problems.append(f"ch {ch}: only {len(after)} dumps at {coh_ms} ms")
+    long_dump_errors(ch, rows, change, epochs_after, status, problems)
+    return change, epochs_after
+
+
+async def sync_run(dut, seed, epochs, channels, holds, gaps=(), sig=lc.SIG_CA, coh_ms=20, bn_t=0.1):
+    """Channels with sync at one long length, with the holds and gap windows given as
+    (channels, per_channel keywords). Returns the loop words and the records."""
+    period = coh_ms * 1e-3
+    costas = sig == lc.SIG_CA
+    await reset(dut)
+    write_noise(seed, epochs, channels=channels, groups=1 if costas else 2)
+    settings(dut, seed, epochs=epochs, channels=channels, sig_mode=sig,
+             amplitude_milli=int(amplitude(LATE_CN0) * 1000), data_on=int(costas),
+             l5_data_on=int(not costas), nh_on=int(not costas), bit_base=5, nh_base=7, record_on=1)
+    for group, kw in list(holds) + list(gaps):
+        per_channel(dut, group, **kw)
+    await load_noise(dut)
+    words = await loops_on(dut, sig, channels=range(channels), pll_bn=bn_t / period,
+                           fll_bn=bn_t / 2 / period, dll_bn=bn_t / 4 / period, coh_ms=coh_ms,
+                           sync=True, block_shift=5)
+    return words
+
+
+@cocotb.test()
+async def test_late_posts_keep_bit_edges(dut):
+    """C/A bit sync with posts that land one to five epochs late, some replaced before they land:
+    every 20 ms dump ends on a bit edge."""
+    channels = 12
+    epochs = 1800
+    coh_ms = 20
+    coh_code = lc.COH_CODES[coh_ms]
+    random_hold = range(0, 6)
+    holds = ((random_hold, dict(hold=(1, 4))), (range(6, 10), dict(hold=(2, 2))),
+             (range(10, 12), dict(hold=(5, 5))))
+    await sync_run(dut, 870, epochs, channels, holds)
+    await run(dut)
+    ok = check_harness(dut, dut._log)
+    records = rec.read_records(RESULT_FILE, epochs, channels)
+
+    problems = []
+    replaced = [int(dut.replaced_of[ch].value) for ch in range(channels)]
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        truth = (ch + 5) % 20
+        if not status["bit_sync"] or status["bit_phase"] != truth:
+            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
+                            f"true {truth}")
+        bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, 20)
+        long_rows = np.flatnonzero((rows[:, rec.DUMP] == 1) & (rows[:, rec.LENGTH] == coh_ms))
+        off_edge = [k + 1 for k in long_rows if (k + 1 - truth) % 20]
+        if off_edge:
+            problems.append(f"ch {ch}: 20 ms dumps off the bit edges at {off_edge[:6]}")
+        j = int(dut.j_of[ch].value)
+        if j != (epochs - truth) % 20:
+            problems.append(f"ch {ch}: index {j} at the last epoch, true {(epochs - truth) % 20}")
+        if int(dut.coh_now[ch].value) != coh_code:
+            problems.append(f"ch {ch}: length code {int(dut.coh_now[ch].value)} in effect")
+        if ch in random_hold and not replaced[ch]:
+            problems.append(f"ch {ch}: no post replaced before it landed")
+    dut._log.info(f"late posts: replaced before landing per channel {replaced}")
+    for problem in problems:
+        dut._log.error(problem)
+    assert ok and not problems
+
+
+@cocotb.test()
+async def test_long_gap_alias(dut):
+    """Gaps of 257 to 300 epochs between two processed dumps are not taken as one epoch, at 1 ms
+    before bit sync and at 20 ms after it."""
+    channels = 12
+    epochs = 2200
+    coh_ms = 20
+    coh_code = lc.COH_CODES[coh_ms]
+    start = 150
+    sync_short = range(0, 4)
+    fll_only = range(4, 8)
+    sync_long = range(8, 12)
+    gaps = ((range(0, 2), dict(gap=GAP_EPOCH, start=start, length=256)),
+            (range(2, 4), dict(gap=GAP_EPOCH, start=start, length=260)),
+            (range(4, 6), dict(gap=GAP_EPOCH, start=start, length=256, step=0.15)),
+            (range(6, 7), dict(gap=GAP_EPOCH, start=start, length=260, step=0.15)),
+            (range(7, 8), dict(gap=GAP_EPOCH, start=start, length=0, step=0.15)),
+            (sync_long, dict(gap=GAP_LONG_POST, start=100, length=270)))
+    await sync_run(dut, 880, epochs, channels, (), gaps)
+
+    # The FLL alone moves the carrier on these channels, with no PLL terms and no FLL integrator,
+    # so freq changes only by the FLL error.
+    ctrl, coefs = lc.loops(PLL_BN, FLL_BN, DLL_BN, sig=lc.SIG_CA, keep_fll=True)
+    for k in range(4):
+        coefs[k] = 0
+    await configure(dut, fll_only, ctrl, coefs)
+    await run(dut)
+    ok = check_harness(dut, dut._log)
+    records = rec.read_records(RESULT_FILE, epochs, channels)
+
+    problems = []
+    crossed = 0
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        truth = (ch + 5) % 20
+        taken = processed(rows)
+        if ch in sync_long:
+            skipped = np.flatnonzero(rows[:, rec.SKIPPED] == 1) + 1
+            if not skipped.size:
+                problems.append(f"ch {ch}: no dump hidden after the long length")
+                continue
+            gap_end = taken[taken > skipped[-1]]
+            before = taken[taken < skipped[0]][-1]
+        else:
+            end = start + int(dut.gap_len[ch].value)
+            gap_end = taken[taken >= end]
+            before = taken[taken < start][-1]
+        if not gap_end.size or gap_end[0] >= epochs:
+            problems.append(f"ch {ch}: no dump taken after the gap")
+            continue
+        dump = int(gap_end[0])
+        bin_after = state_around(rows, dump, rec.BIN)[1]
+        if bin_after != dump % 20:
+            problems.append(f"ch {ch}: epoch count {bin_after} modulo 20 after the dump of epoch "
+                            f"{dump}")
+        sign_change = np.sign(rows[dump - 1, rec.PROMPT_I]) != np.sign(rows[before - 1, rec.PROMPT_I])
+
+        if ch in sync_short:
+            hist = state_around(rows, dump, rec.HIST)
+            crossed += int(sign_change)
+            if hist[1] > hist[0]:
+                problems.append(f"ch {ch}: bit sync count from epoch {before} to {dump} "
+                                f"(histogram {hist[0]} to {hist[1]})")
+        if ch in fll_only:
+            freq = state_around(rows, dump, rec.FREQ)
+            step = (freq[1] - freq[0]) * lc.SAMPLE_RATE / 2.0 ** 40
+            dut._log.info(f"ch {ch}: dumps of epochs {before} and {dump}, carrier frequency step "
+                          f"{step:+.3f} Hz")
+            if dump - before > 1 and freq[1] != freq[0]:
+                problems.append(f"ch {ch}: FLL error across epochs {before} to {dump} "
+                                f"({step:+.3f} Hz)")
+            if dump - before == 1 and abs(step) < 0.5:
+                problems.append(f"ch {ch}: phase step at epoch {dump} moved the FLL by only "
+                                f"{step:+.3f} Hz")
+            continue
+
+        if not status["bit_sync"] or status["bit_phase"] != truth:
+            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
+                            f"true {truth}")
+        found = bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, 10)
+        if ch in sync_long and found is not None and dump - before <= 256:
+            problems.append(f"ch {ch}: gap of only {dump - before} epochs")
+        if ch in sync_long and found is not None and np.count_nonzero(found[1] > dump) < 8:
+            problems.append(f"ch {ch}: only {np.count_nonzero(found[1] > dump)} long dumps after "
+                            f"the gap")
+        if int(dut.j_of[ch].value) != (epochs - truth) % 20:
+            problems.append(f"ch {ch}: index {int(dut.j_of[ch].value)} at the last epoch")
+    dut._log.info(f"prompt sign changed across the gap on {crossed} of {len(sync_short)} channels "
+                  f"before bit sync")
+    if not crossed:
+        problems.append("no prompt sign change across a gap before bit sync")
+    for problem in problems:
+        dut._log.error(problem)
+    assert ok and not problems
+
+
+@cocotb.test()
+async def test_skip_before_first_long(dut):
+    """A 1 ms dump skipped between the post of the long length and its landing is not the first
+    long dump: the amplitude is rescaled at the first real long dump."""
+    channels = 12
+    epochs = 1800
+    coh_ms = 20
+    coh_code = lc.COH_CODES[coh_ms]
+    holds = ((range(0, 4), dict(hold=(2, 2), gap=GAP_LONG_POST, start=-1, length=1)),
+             (range(4, 8), dict(hold=(3, 3), gap=GAP_LONG_POST, start=-2, length=2)),
+             (range(8, 12), dict(hold=(1, 3), gap=GAP_LONG_POST, start=-1, length=1)))
+    await sync_run(dut, 890, epochs, channels, holds)
+    await run(dut)
+    ok = check_harness(dut, dut._log)
+    records = rec.read_records(RESULT_FILE, epochs, channels)
+
+    problems = []
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        truth = (ch + 5) % 20
+        if not status["bit_sync"] or status["bit_phase"] != truth:
+            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
+                            f"true {truth}")
+        found = bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, 20)
+        if found is None:
+            continue
+        landing = found[0] + 1
+        if rows[landing - 2, rec.SKIPPED] != 1:
+            problems.append(f"ch {ch}: the dump before the landing at epoch {landing} was taken")
+
+        # the dumps taken from the landing on, up to the first that spans more than an epoch at
+        # the long length
+        taken = processed(rows)
+        previous = taken[taken < landing][-1]
+        first = None
+        for epoch in taken[taken >= landing]:
+            if epoch >= epochs:
+                break
+            amp = state_around(rows, epoch, rec.AMP)
+            ratio = amp[1] / max(amp[0], 1)
+            if rows[epoch - 1, rec.LENGTH] == coh_ms and epoch - previous > 1:
+                first = epoch
+                if ratio < coh_ms / 2:
+                    problems.append(f"ch {ch}: amplitude {amp[0]} to {amp[1]} at the first long "
+                                    f"dump, epoch {epoch}")
+                break
+            if ratio > 1.5:
+                problems.append(f"ch {ch}: amplitude {amp[0]} to {amp[1]} at the dump of epoch "
+                                f"{epoch} (interval {epoch - previous}, 1 ms)")
+            previous = epoch
+        dut._log.info(f"ch {ch}: long length landed at epoch {landing} after a hidden 1 ms dump, "
+                      f"first long dump at epoch {first}")
+        if first is None:
+            problems.append(f"ch {ch}: no long dump after the landing at epoch {landing}")
+        if status["cn0"] == 0 or abs(status["cn0"] - LATE_CN0) > 2.0:
+            problems.append(f"ch {ch}: C/N0 {status['cn0']:.2f} dB-Hz")
+    for problem in problems:
+        dut._log.error(problem)
+    assert ok and not problems
+
+
+@cocotb.test()
+async def test_skipped_nh_phase_dump(dut):
+    """L5 NH20 sync with the dump at which the phase lands hidden from the loops or the phase
+    post landing late: the index is right from then on, with the pure forms and the long length."""
+    channels = 8
+    epochs = 2000
+    coh_ms = 10
+    coh_code = lc.COH_CODES[coh_ms]
+    gap_channels = range(2, 8)
+    holds = ((range(0, 2), dict(hold=(2, 2))),
+             (range(2, 4), dict(gap=GAP_SEC_POST, start=0, length=1)),
+             (range(4, 6), dict(gap=GAP_SEC_POST, start=1, length=1)),
+             (range(6, 8), dict(hold=(1, 3), gap=GAP_SEC_POST, start=-1, length=3)))
+    await sync_run(dut, 895, epochs, channels, holds, sig=lc.SIG_L5, coh_ms=coh_ms)
+    await run(dut)
+    ok = check_harness(dut, dut._log)
+    records = rec.read_records(RESULT_FILE, epochs, channels)
+
+    problems = []
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        landed = np.flatnonzero(rows[:, rec.APPLIED_SEC] >= 0)
+        if not status["sec_sync"] or not landed.size:
+            problems.append(f"ch {ch}: sec_sync {status['sec_sync']}, {landed.size} phase landings")
+            continue
+        wrong = [k + 1 for k in landed if rows[k, rec.APPLIED_SEC] != rows[k, rec.TRUE_INDEX]]
+        if wrong:
+            problems.append(f"ch {ch}: secondary index wrong after the landings at epochs {wrong}")
+        after = slice(landed[0] + 1, epochs)
+        if np.any(rows[after, rec.INDEX] != rows[after, rec.TRUE_INDEX]):
+            problems.append(f"ch {ch}: wipe-off off the NH20 code after epoch {landed[0] + 1}")
+        if ch in gap_channels and int(dut.gap_base[ch].value) == NO_GAP:
+            problems.append(f"ch {ch}: no secondary phase posted")
+        if ch in gap_channels and not np.any(rows[:, rec.SKIPPED] == 1):
+            problems.append(f"ch {ch}: no dump hidden around the phase landing")
+
+        # pure forms: the pilot is held on the side that pilot_inv reports, without a slip
+        held = float(rows[-100:, rec.PHASE].mean() % 1.0)
+        expected = int(abs(held - 0.5) < 0.25)
+        slipped = rec.slips(rows[landed[0] + 100:, rec.PHASE])
+        if status["pilot_inv"] != expected or slipped:
+            problems.append(f"ch {ch}: held phase {held:.3f}, pilot_inv {status['pilot_inv']}, "
+                            f"{slipped} slips after the landing")
+
+        found = long_length_change(ch, rows, coh_code, status, problems)
+        if found is None:
+            continue
+        change, _, after_change = found
+        epochs_after = after_change + 1
+        if (np.any(rows[after_change, rec.TRUE_INDEX] % coh_ms != 0)
+                or np.any(np.diff(epochs_after) != coh_ms)):
+            problems.append(f"ch {ch}: dumps after epoch {change + 1} at {epochs_after[:6]}...")
+        if len(after_change) < 20:
+            problems.append(f"ch {ch}: only {len(after_change)} dumps at {coh_ms} ms")
+        long_dump_errors(ch, rows, change, epochs_after, status, problems)
+        dut._log.info(f"ch {ch}: phase landed at epochs {[k + 1 for k in landed]}, long length at "
+                      f"epoch {change + 1}, pilot_inv {status['pilot_inv']}")
+    if int(dut.sec_aligned.value) != channels:
+        problems.append(f"NH20 wipe-off aligned on {int(dut.sec_aligned.value)}/{channels}")
+    for problem in problems:
+        dut._log.error(problem)
+    assert ok and not problems
 
 
 @cocotb.test()
