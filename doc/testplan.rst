@@ -233,6 +233,18 @@ Scenarios
    * - NH20 sync from both carrier polarities reports ``pilot_inv``
      - ``loop::test_pilot_polarity``
      -
+   * - C/A loop posts that land one to five epochs late, some replaced before they land, still put every long dump on the bit edges
+     - ``loop::test_late_posts_keep_bit_edges``
+     -
+   * - A gap of more than 256 epochs between two processed dumps of a channel is not taken as one epoch, before bit sync and at 20 ms
+     - ``loop::test_long_gap_alias``
+     -
+   * - A 1 ms dump skipped between the post of the long length and its landing is not taken as the first long dump
+     - ``loop::test_skip_before_first_long``
+     -
+   * - An L5 NH20 phase that lands late, or at a dump that the loops skip, gives the right index and the long length
+     - ``loop::test_skipped_nh_phase_dump``
+     -
    * - The loops hold no code bias at a code FCW between two values (known failure)
      - ``loop::test_rounding_bias``
      -

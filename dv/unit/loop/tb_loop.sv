@@ -59,6 +59,7 @@ module tb_loop;
   int idle_limit;
   int hold_min[NumChannels];
   int hold_max[NumChannels];
+  // gap window from epoch 0 (1), the first long-length post (2) or the first phase post (3)
   int gap_kind[NumChannels];
   int gap_from[NumChannels];
   int gap_len[NumChannels];
@@ -303,7 +304,8 @@ module tb_loop;
 
   // the correlator's rules for a loop post written to the pending register
   function automatic void make_pending(loop_post_t p);
-    if (p.gen == gen[p.chan] && loop_mode[p.chan] && !(pend_valid[p.chan] && !pend_loop[p.chan])) begin
+    if (p.gen == gen[p.chan] && loop_mode[p.chan] &&
+        !(pend_valid[p.chan] && !pend_loop[p.chan])) begin
       if (pend_valid[p.chan]) replaced_of[p.chan]++;
       pend_valid[p.chan] = 1'b1;
       pend_loop[p.chan] = 1'b1;
@@ -381,8 +383,11 @@ module tb_loop;
     return k >= first && k < first + gap_len[ch];
   endfunction
 
+  // the state half of the loop RAM is addressed by channel
+  localparam int StateBits = $bits(cph_loop_pkg::loop_state_t);
+
   function automatic cph_loop_pkg::loop_state_t loop_state(int ch);
-    return cph_loop_pkg::loop_state_t'(dut.u_state_ram.mem_q[ch][$bits(cph_loop_pkg::loop_state_t)-1:0]);
+    return cph_loop_pkg::loop_state_t'(dut.u_state_ram.mem_q[ch][StateBits-1:0]);
   endfunction
 
   function automatic int hist_sum(cph_loop_pkg::loop_state_t state);
@@ -655,7 +660,8 @@ module tb_loop;
       release_held(k);
       for (int ch = 0; ch < channels; ch++) begin
         // a carrier phase step at the start of the gap window
-        if (gap_step_milli[ch] != 0 && gap_base[ch] != NoGap && k == gap_base[ch] + gap_from[ch]) begin
+        if (gap_step_milli[ch] != 0 && gap_base[ch] != NoGap &&
+            k == gap_base[ch] + gap_from[ch]) begin
           phase_err[ch] = phase_err[ch] + real'(gap_step_milli[ch]) / 1000.0;
         end
         correlate(ch, k);

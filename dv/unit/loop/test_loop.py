@@ -834,7 +834,7 @@ def bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, least):
 
 async def sync_run(dut, seed, epochs, channels, holds, gaps=(), sig=lc.SIG_CA, coh_ms=20, bn_t=0.1):
     """Channels with sync at one long length, with the holds and gap windows given as
-    (channels, per_channel keywords). Returns the loop words and the records."""
+    (channels, per_channel keywords). Returns the loop words."""
     period = coh_ms * 1e-3
     costas = sig == lc.SIG_CA
     await reset(dut)
