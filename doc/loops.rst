@@ -516,12 +516,13 @@ SystemVerilog. The model keeps the true carrier phase, Doppler and code phase of
 forms the prompt, early and late contributions of every epoch from the FCWs in effect
 (interval-averaged phase, sinc loss of the frequency error, triangle correlation). It adds them over
 the coherent length in effect, dumps at the epochs whose secondary index is a multiple of that
-length, wipes the secondary codes with the channel's own index and applies posts at the next dump
-epoch with the generation and drop rules of the correlator. C/A carries 50 bps random data. L5
-carries NH20 on the pilot and NH10 with 100 sps random symbols on the data component. The errors of
-every epoch are written to a file that the Python test reads at the end. Noise comes from a file
-written by NumPy with the correct E-P-L correlation for the spacing, and the data bits come from a
-generator that every run seeds, so no result depends on the order of the tests.
+length, wipes the secondary codes with the channel's own index and applies posts with the generation
+and drop rules of the correlator at the next dump epoch, unless a test holds them. C/A carries 50
+bps random data. L5 carries NH20 on the pilot and NH10 with 100 sps random symbols on the data
+component. The errors of every epoch are written to a file that the Python test reads at the end.
+Noise comes from a file written by NumPy with the correct E-P-L correlation for the spacing, and the
+data bits come from a generator that every run seeds, so no result depends on the order of the
+tests.
 
 The model scaling follows the real correlator for 4-bit samples with an AGC noise level of 2 LSB.
 Each product of the 3-bit sin/cos has |(2, 1)|^2 = 5, so the noise of a 1 ms sum is
@@ -543,6 +544,39 @@ Two tests make the loops skip dumps. Twelve C/A channels at 40 dB-Hz reach bit s
 20 ms, with every 23rd dump skipped (``test_skipped_dumps``) or every third 20 ms dump skipped
 (``test_skipped_long_dumps``). Every channel must hold lock without a slip, reach the long length and
 report a C/N0 block, and the mean C/N0 must lie within 1.5 dB of the truth.
+
+The correlator model fills the alignment of every mailbox entry and loads a loop post's secondary
+offset at the epoch where the post is applied. It can hold the posts of chosen channels for a fixed
+or random number of epochs before they become pending, so that a post lands late or is replaced
+before it lands. It can also hide a channel's dumps from the loops for a window of epochs, counted
+from the start of the run or from the epoch at which the channel's first post of the long length or
+of a secondary phase becomes pending. Four tests use them, all at 40 dB-Hz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - case and pass criteria
+   * - ``test_late_posts_keep_bit_edges``
+     - twelve C/A channels reach bit sync and 20 ms with their posts held 1 to 4 epochs (at
+       random, so that posts are replaced), 2 or 5 epochs. Every 20 ms dump must end on a true bit
+       edge, with the true ``bit_phase``, lock and no slip
+   * - ``test_long_gap_alias``
+     - 256 or 260 dumps hidden at 1 ms before bit sync, and 13 or 14 dumps hidden at 20 ms after
+       it. The dump after the gap must add nothing to the bit-sync histogram and must not move
+       ``freq`` of a channel whose carrier only the FLL drives (with a carrier phase step of 0.15
+       cycle at the start of the gap), the state must hold its epoch count modulo 20, and the
+       channels must still find the true bit phase and keep the long dumps on the bit edges
+   * - ``test_skip_before_first_long``
+     - one or two 1 ms dumps hidden between the post of the long length and its landing, which
+       comes 1 to 3 epochs late. The amplitude must be rescaled at the first 20 ms dump that spans
+       more than one epoch and at no dump before it, with lock, no slip and a C/N0 within 2 dB
+   * - ``test_skipped_nh_phase_dump``
+     - eight L5 channels at 10 ms whose NH20 phase post lands 2 epochs late, or whose dump at the
+       landing, the dump after it, or those and the dump before it are hidden. Every landing must
+       give the true index, and the channels must keep the wipe-off aligned, hold the pilot on the
+       side that ``pilot_inv`` reports without a slip and reach the long length
 
 .. list-table:: C/A, Costas on the data prompt
    :header-rows: 1
