@@ -491,6 +491,7 @@ module cph_corr_engine
 
   // update, slew and restart cases
   `CPH_COVER(update_applied, dump && s6_q.apply)
+  `CPH_COVER(loop_phase_applied, dump && s6_q.apply && s6_q.from_loop && s6_q.sec_valid)
   `CPH_COVER(steer_misses_epoch,
              s0_visit.dump && cmd_valid_i && cmd_slot_i == s0_slot && cmd_i.op == ChanSteer)
   `CPH_COVER(tic_on_epoch, commit && s6_q.tic && s6_q.epoch_start)

@@ -563,6 +563,8 @@ module cph_loop_core
   assign sec_valid_o = sec_valid;
   assign sec_offset_o = sec_offset;
 
+  `CPH_COVER(CoreIntervalSaturated, step == CoreLoad && epoch_gap > LoopEpochWidth'(8'hFF))
+
   `CPH_ASSERT(CoreDivStartFree, div_start |-> !div_busy)
   `CPH_ASSERT(CoreCordicStartFree, cordic_start |-> !cordic_busy)
   `CPH_ASSERT(AmpSeedAfterCordic, mul_valid && mul_tag == TagAmp |-> $past(cordic_done_q))

@@ -228,6 +228,11 @@ module cph_loop_sync
   assign sec_valid_o = sec_valid_q;
   assign sec_offset_o = sec_offset_q;
 
+  `CPH_COVER(SyncPhaseReposted,
+             step_i == CoreSyncPost && bit_sync_mode && state_i.long_posted && !sec_in_effect)
+  `CPH_COVER(SyncLengthReposted,
+             step_i == CoreSyncPost && nh_sync_mode && state_i.long_posted && !long_in_effect)
+
   `CPH_ASSERT(SyncBinRange, step_i == CoreDone |-> state_i.bin < sec_t'(SecPeriod))
   `CPH_ASSERT(SyncOffsetRange, step_i == CoreDone |-> state_i.sec_off < sec_t'(SecPeriod))
   `CPH_ASSERT(SyncTargetRange, step_i == CoreDone |-> state_i.sec_target < sec_t'(SecPeriod))
