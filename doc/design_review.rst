@@ -8,7 +8,8 @@ level, with their coherent lengths, found R6 to R9. A review of the record path 
 polls the ring found R10 to R12. Working through the mailbox in register files and the record path
 read by beat found R13 to R16, and a review of the loop arithmetic and estimators against
 floating-point models found R17 to R20. Tests at the ports with short codes, a steady record load and
-commands timed to the cycle around a visit found R21 to R24, and a reading of the fix of R22 found R25. The last column names the test or run that
+commands timed to the cycle around a visit found R21 to R24, a reading of the fix of R22 found R25,
+and loop channels timed to hold the loops just behind a channel's dumps found R26. The last column names the test or run that
 covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>``,
 ``dv/top`` (``top``) or ``dv/track`` (``track``).
 
@@ -216,6 +217,11 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - medium
      - The loop flag marks the FIFO entry: it is set by the dump that queues the channel and cleared only by the loops' take.
      - ``corr::test_loop_queued_once_across_loops_off_on``, ``top::test_loops_off_on_while_queued``, ``top::test_loop_commands_random``
+   * - R26
+     - A C/A loop channel reaches bit sync while 24 loop channels dump just ahead of its dumps after each bit edge. The loops formed the secondary phase for the dump epoch after the dump they processed, but the post landed one epoch later with the same index, and a dump reporting it applied made the loops keep it, so every 20 ms dump ended one epoch after a bit edge. The same assumption sat behind the L5 phase, the 8-bit dump interval, the first long dump and a skipped dump that carried the NH20 phase.
+     - high
+     - A loop post gives the secondary index less the epoch count, and the engine adds the epoch count of the epoch where the post lands. Every mailbox entry reports the epoch count modulo 20 and the index of its dump epoch and the length of its interval, and the loops post the phase and the long length until a dump shows both in effect. The dump interval is formed from 16 bits and saturates.
+     - ``corr::test_loop_offset_lands_late``, ``corr::test_loop_offset_at_dump_visit``, ``corr::test_align_past_16_bit_epochs``, ``loop::test_late_posts_keep_bit_edges``, ``loop::test_long_gap_alias``, ``loop::test_skip_before_first_long``, ``loop::test_skipped_nh_phase_dump``, ``top::test_sync_under_loop_load``
 
 Anti-jam front end
 ------------------

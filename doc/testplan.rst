@@ -152,6 +152,15 @@ Scenarios
    * - A host dump lands while the channel's loop dump waits in the loops' FIFO, and LOOPS on again does not queue it twice
      - ``corr::test_loop_queued_once_across_loops_off_on``, ``top::test_loops_off_on_while_queued``, ``top::test_loop_commands_random``
      - ``loop_held_over_host_dump`` (``cph_corr_mbox``)
+   * - A loop post with a secondary offset lands one or more dump epochs late, also over a pending post and in the cycles around a dump visit, and loads the index of its landing epoch
+     - ``corr::test_loop_offset_lands_late``, ``corr::test_loop_offset_at_dump_visit``, ``corr::test_steer_index_after_loop_post``
+     - ``loop_phase_applied`` (``cph_corr_engine``)
+   * - The alignment of a loop entry over an OPEN restart, dumps that the loops skip and epoch counts past 65,536
+     - ``corr::test_align_over_restart_and_skipped_dumps``, ``corr::test_align_past_16_bit_epochs``
+     -
+   * - C/A bit sync while 24 loop channels hold the loops just behind the channel's dumps after each bit edge
+     - ``top::test_sync_under_loop_load``
+     - ``SyncPhaseReposted`` (``cph_loop_sync``)
    * - A loop read meets dump records read back to back and gets the mailbox port within eight cycles
      - ``corr::test_loop_reads_under_record_load``, ``top::test_loops_under_record_load``
      - ``record_held_for_loops`` (``cph_corr``)
@@ -238,13 +247,13 @@ Scenarios
      -
    * - A gap of more than 256 epochs between two processed dumps of a channel is not taken as one epoch, before bit sync and at 20 ms
      - ``loop::test_long_gap_alias``
-     -
+     - ``CoreIntervalSaturated`` (``cph_loop_core``)
    * - A 1 ms dump skipped between the post of the long length and its landing is not taken as the first long dump
      - ``loop::test_skip_before_first_long``
      -
    * - An L5 NH20 phase that lands late, or at a dump that the loops skip, gives the right index and the long length
      - ``loop::test_skipped_nh_phase_dump``
-     -
+     - ``SyncLengthReposted`` (``cph_loop_sync``)
    * - The loops hold no code bias at a code FCW between two values (known failure)
      - ``loop::test_rounding_bias``
      -
