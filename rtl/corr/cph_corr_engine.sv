@@ -98,16 +98,18 @@ module cph_corr_engine
   );
 
   // epoch and dump select bits of every slot, kept in flops for the first stage
-  logic  [NumSlots-1:0] epoch_start_q;
-  sec_t  [NumSlots-1:0] epoch_sec_q;
-  coh_e  [NumSlots-1:0] coh_q;
+  logic  [NumSlots-1:0]      epoch_start_q;
+  sec_t  [NumSlots-1:0]      epoch_sec_q;
+  coh_e  [NumSlots-1:0]      coh_q;
 
-  // epoch count modulo 20 of every slot, for loop posts and the loops' alignment fields
-  sec_t  [NumSlots-1:0] epoch_mod_q;
+  // epoch count modulo 20 and epochs since the last dump of every slot, for loop posts and the
+  // loops' alignment fields
+  sec_t  [NumSlots-1:0]      epoch_mod_q;
+  logic  [NumSlots-1:0][4:0] span_q;
 
   // slot sequencer, slot s starts in cycle T+1+s
-  logic                 frame_run_q;
-  slot_t                frame_slot_q;
+  logic                      frame_run_q;
+  slot_t                     frame_slot_q;
 
   assign s0_valid = bus_i.valid || frame_run_q;
   assign s0_slot  = bus_i.valid ? '0 : frame_slot_q;
@@ -330,21 +332,26 @@ module cph_corr_engine
   end
 
   // the count, index and length below still hold the values that S0 of this visit read
-  sec_t      epoch_mod;
-  dump_hdr_t mbox_hdr;
+  sec_t            epoch_mod;
+  logic      [4:0] span;
+  dump_hdr_t       mbox_hdr;
 
   always_comb begin
     epoch_mod = epoch_mod_q[s6_q.slot];
+    span = span_q[s6_q.slot];
     if (s6_q.init) begin
       epoch_mod = '0;
+      span = '0;
     end else if (s6_q.epoch_start) begin
       epoch_mod = sec_add(epoch_mod, sec_t'(1));
+      span = s6_q.dump ? 5'd1 : span + 5'd1;
     end
 
     mbox_hdr                 = dump_hdr;
     mbox_hdr.align.epoch_mod = epoch_mod;
     mbox_hdr.align.sec_index = epoch_sec_q[s6_q.slot];
     mbox_hdr.align.coh       = coh_q[s6_q.slot];
+    mbox_hdr.align.epochs    = span_q[s6_q.slot];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,8 +360,10 @@ module cph_corr_engine
       epoch_sec_q   <= '0;
       coh_q         <= {NumSlots{Coh1}};
       epoch_mod_q   <= '0;
+      span_q        <= '0;
     end else if (commit) begin
       epoch_mod_q[s6_q.slot]   <= epoch_mod;
+      span_q[s6_q.slot]        <= span;
       epoch_start_q[s6_q.slot] <= code_rsp_i.wrap;
       if (code_rsp_i.wrap) begin
         epoch_sec_q[s6_q.slot] <= code_rsp_i.sec_next;
@@ -482,7 +491,25 @@ module cph_corr_engine
   `CPH_ASSERT(init_no_epoch, s0_valid && s0_init |-> !s0_visit.dump)
   `CPH_ASSERT(wrap_needs_step, commit && code_rsp_i.wrap |-> s6_q.step)
   `CPH_ASSERT(dump_on_epoch, dump |-> s6_q.epoch_start)
-  `CPH_ASSERT(epoch_mod_count, commit |-> 32'(epoch_mod) == s6_epoch % 32'(SecPeriod))
+  `CPH_ASSERT(dump_span_bound, dump |-> span_q[s6_q.slot] <= 5'(SecPeriod))
+
+`ifndef SYNTHESIS
+  // the count modulo 20 follows the epoch count until that wraps
+  logic [NumSlots-1:0] epoch_wrapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_wrapped_q <= '0;
+    end else if (commit) begin
+      epoch_wrapped_q[s6_q.slot] <= !s6_q.init &&
+          (epoch_wrapped_q[s6_q.slot] || (s6_q.epoch_start && s6_epoch == '0));
+    end
+  end
+
+  `CPH_ASSERT(
+      epoch_mod_count,
+      commit && !epoch_wrapped_q[s6_q.slot] && !(s6_q.epoch_start && s6_epoch == '0) |-> 32'(epoch_mod) == s6_epoch % 32'(SecPeriod))
+`endif
   `CPH_ASSERT(visit_mode_with_gen,
               commit && s6_q.gen == gen[s6_q.slot] |-> s6_q.loop_mode == loop_mode[s6_q.slot])
   `CPH_ASSERT_KNOWN(code_req_known, code_req_o.valid)

@@ -463,7 +463,7 @@ module cph_loop_core
         st_q <= state_i;
         interval_q <= interval;
         rescale_q <= !seed && state_i.long_posted && !state_i.long_sums && coh_target != Coh1 &&
-            align_i.coh == coh_target && interval > 8'd1;
+            align_i.coh == coh_target && align_i.epochs > 5'd1;
         skipped_q <= !(state_i.long_posted && !state_i.long_sums && coh_target != Coh1) &&
             interval != length_in_effect;
         costas_q <= (sig == SigCa) || (sig == SigL5 && sync_enable && !nh_in_effect);

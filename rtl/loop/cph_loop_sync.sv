@@ -75,7 +75,11 @@ module cph_loop_sync
   logic period_end;
   logic lock_settled;
   logic sec_in_effect;
-  logic long_in_effect;
+  coh_e coh_wanted;
+
+  // the core decides the first long dump from the epochs of the interval
+  logic unused_epochs;
+  assign unused_epochs = ^align_i.epochs;
 
   assign offset = sec_sub(align_i.sec_index, align_i.epoch_mod);
   assign dumped_index = sec_sub(align_i.sec_index, sec_t'(1));
@@ -84,10 +88,10 @@ module cph_loop_sync
   assign bin_count = 5'(state_i.hist[state_i.bin]) + 5'd1;
   assign match = nh_search(state_i.window);
 
-  // A post can be replaced before it lands, so the phase and length go with every post until a
+  // A post can be replaced before it lands, so the phase and the length go with every post until a
   // dump shows them in effect.
   assign sec_in_effect = state_i.sec_off == state_i.sec_target;
-  assign long_in_effect = align_i.coh == coh_target_i;
+  assign coh_wanted = state_i.long_posted ? coh_target_i : Coh1;
 
   // update posted with the result
   logic lengthen_d, lengthen_q;
@@ -172,6 +176,11 @@ module cph_loop_sync
       // while the lock detector fires within a few and the 1 ms loop still rings from an FLL step,
       // so L5 posts its length after the secondary phase, once the lock has held.
       CoreSyncPost: begin
+        if (align_i.coh != coh_wanted) begin
+          coh_valid_d = 1'b1;
+          coh_d = coh_wanted;
+        end
+
         if (nh_sync_mode && !state_i.sec_sync) begin
           if (state_i.window_fill == 5'(SecPeriod) && match.found) begin
             state_o.sec_sync = 1'b1;
@@ -183,16 +192,16 @@ module cph_loop_sync
         end else if (nh_sync_mode && !sec_in_effect) begin
           sec_valid_d  = 1'b1;
           sec_offset_d = state_i.sec_target;
-        end else if (nh_sync_mode && (lock_settled || state_i.long_posted) && !long_in_effect) begin
+        end else if (nh_sync_mode && !state_i.long_posted && lock_settled) begin
           state_o.long_posted = 1'b1;
-          lengthen_d = !state_i.long_posted;
+          lengthen_d = 1'b1;
           coh_valid_d = 1'b1;
           coh_d = coh_target_i;
         end
 
-        // once the filters have changed to the long gains, the length follows whatever the lock
+        // the first C/A post waits for phase lock, the later ones do not
         if (bit_sync_mode && state_i.bit_sync && (state_i.phase_lock || state_i.long_posted) &&
-            !(sec_in_effect && long_in_effect)) begin
+            !(state_i.long_posted && sec_in_effect)) begin
           state_o.long_posted = 1'b1;
           lengthen_d = !state_i.long_posted;
           sec_valid_d = 1'b1;
@@ -231,7 +240,7 @@ module cph_loop_sync
   `CPH_COVER(SyncPhaseReposted,
              step_i == CoreSyncPost && bit_sync_mode && state_i.long_posted && !sec_in_effect)
   `CPH_COVER(SyncLengthReposted,
-             step_i == CoreSyncPost && nh_sync_mode && state_i.long_posted && !long_in_effect)
+             step_i == CoreSyncPost && state_i.long_posted && align_i.coh != coh_wanted)
 
   `CPH_ASSERT(SyncBinRange, step_i == CoreDone |-> state_i.bin < sec_t'(SecPeriod))
   `CPH_ASSERT(SyncOffsetRange, step_i == CoreDone |-> state_i.sec_off < sec_t'(SecPeriod))

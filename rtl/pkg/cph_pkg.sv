@@ -211,12 +211,14 @@ package cph_pkg;
     logic applied;
   } dump_flags_t;
 
-  // the epoch count modulo 20 and the secondary index of the dump epoch before any update applied
-  // there, and the coherent length of the dumped interval
+  // The epoch count modulo 20 and the secondary index of the dump epoch before any update applied
+  // there, and the coherent length and the epochs of the dumped interval. The count modulo 20 runs
+  // on across the wrap of the 32-bit epoch count.
   typedef struct packed {
     sec_t epoch_mod;
     sec_t sec_index;
     coh_e coh;
+    logic [4:0] epochs;
   } dump_align_t;
 
   typedef struct packed {

@@ -123,7 +123,7 @@ ACQ_STATUS_T = Layout(("busy", 1), ("capturing", 1), ("snapshot_valid", 1), ("ca
                       ("search_cycles", 32))
 LOOP_CFG = Layout(("ctrl", 32), ("coef", 256))
 DUMP_HDR = Layout(("epoch", 32), ("rx_time", 64), ("carr_fcw_used", 32), ("code_fcw_used", 32),
-                  ("carr_fcw_next", 32), ("code_fcw_next", 32), ("gen", 8), ("flags", 6))
+                  ("carr_fcw_next", 32), ("code_fcw_next", 32), ("gen", 8), ("flags", 6), ("align", 18))
 MBOX = Layout(("hdr", DUMP_HDR.width), ("sums", 384))
 STREAM = Layout(("first", 1), ("last", 1), ("count", 8), ("data", 512))
 
