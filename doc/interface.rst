@@ -1032,7 +1032,9 @@ in a register file with one write port, one read port and ten rows, one for each
 An entry holds what its two readers need: the epoch count, the flags, the receiver time, the FCWs in
 effect from the epoch sample, the generation, the alignment and the six sums. The alignment is read by
 the loops only. It holds the epoch count modulo 20 and the secondary index of the dump epoch sample as
-they stood before any update applied there, and the coherent length of the dumped interval.
+they stood before any update applied there, and the coherent length and the number of epochs of the
+dumped interval. The count modulo 20 runs on across the wrap of the 32-bit epoch count, so after *w*
+wraps it is (``EPOCH`` + 16 *w*) mod 20.
 
 The record writer reads a dump record one beat per cycle, with beat 0 in the cycle in which it
 accepts the record, and the record counts as taken from that first read. A dump of the same channel

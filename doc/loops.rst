@@ -6,7 +6,8 @@ a time from the correlator mailboxes, runs the discriminators, the loop filters,
 estimators and the bit and secondary-code synchronization on one sequential datapath, and posts one
 update for every dump that it takes. While the loops keep up, the update lands at the channel's next
 dump epoch, so the loops see one epoch of transport delay, which the coefficient mapping below
-includes. An update that comes later lands at the first dump epoch after its post.
+includes. An update that comes later lands at the first dump epoch after its post, unless a later
+post replaces it first.
 
 The datapath contains one 16 x 16 multiplier (two pipeline stages, rounded right shift of the
 product), one serial restoring divider (one quotient bit per cycle), and one 16-iteration CORDIC in
@@ -378,7 +379,7 @@ The change lands at the dump epoch where the post is applied, which need not be 
 boundary, so the first dump at the long length spans between 1 and L epochs. Its sums are up to L
 times those of a 1 ms dump, while the smoothed amplitude, quadrature and prompt power and the noise
 power of the C/N0 estimator still hold 1 ms values. Before the first dump whose alignment reports the
-long length and that spans more than one epoch is used, A is therefore multiplied by L, B is set to A / 2 (which leaves the phase lock
+long length and an interval of more than one epoch is used, A is therefore multiplied by L, B is set to A / 2 (which leaves the phase lock
 detector as it was), P is multiplied by L^2 and N by L, and the C/N0 block restarts. Without this
 the discriminator gains would stay L times (PLL) and L^2 times (DLL) too high until the smoothing
 caught up, which slips the carrier at 20 ms. A first dump shorter than L epochs only sees its error
@@ -426,7 +427,10 @@ to 2^-14 code FCW, rounded once), which is the aid that the following updates ad
 ``acc`` starts at zero. The amplitude starts at the CORDIC magnitude of the prompt and the
 quadrature at half of it, so a channel handed over in lock is declared locked within a few dumps.
 The seed post repeats the ``*_next`` FCWs exactly and sets the coherent length to one epoch while
-synchronization is pending.
+synchronization is pending, or else to the length from ``ctrl[7:5]``. Every later post carries the
+loops' own length again while a processed dump reports another, so a seed post that a later post
+replaced or that a host STEER dropped still takes effect. The loops' own length is one epoch until
+the long length is first posted, and the length from ``ctrl[7:5]`` after that.
 
 LOOPS with ``ctrl[0]`` clear leaves loop mode in the same cycle and clears the status. A loop post
 of that channel that is still pending in the engine is dropped. A dump of that channel that is in
@@ -458,7 +462,8 @@ Bit and secondary-code synchronization
 --------------------------------------
 
 The loops take the epoch count modulo 20 and the secondary index of each dump epoch from the
-alignment of its entry. Their difference, the offset, changes only at an epoch where an update loads
+alignment of its entry. That count runs on across the wrap of the 32-bit epoch count, and so does
+``bit_phase``. Their difference, the offset, changes only at an epoch where an update loads
 a new index. The loops post a secondary phase as an offset, which the engine turns into the index of
 whatever dump epoch the post lands at. A later post can replace one that has not landed yet, so
 every post carries the phase, and with it the long length, until a processed dump reports both in
@@ -504,7 +509,7 @@ that cycle is seen by the next select only.
    * - ``bit_sync``
      - C/A bit phase found
    * - ``sec_sync``
-     - L5 NH20 phase found and posted
+     - L5 NH20 phase found
    * - ``fll_on``
      - FLL terms are applied
    * - ``bit_phase``
