@@ -158,6 +158,9 @@ Scenarios
    * - The alignment of a loop entry over an OPEN restart, dumps that the loops skip and epoch counts past 65,536
      - ``corr::test_align_over_restart_and_skipped_dumps``, ``corr::test_align_past_16_bit_epochs``
      -
+   * - The epochs of a dumped interval at every coherent length, after a length or index that lands off the new length's grid, and over an OPEN restart in the middle of an interval
+     - ``corr::test_align_epochs_of_interval``
+     -
    * - C/A bit sync while 24 loop channels hold the loops just behind the channel's dumps after each bit edge
      - ``top::test_sync_under_loop_load``
      - ``SyncPhaseReposted`` (``cph_loop_sync``)

@@ -68,7 +68,7 @@ CHAN_CMD = Struct(("op", 3), ("chan", 6), ("cfg", SLOT_CFG), ("update", UPDATE))
 LOOP_POST = Struct(("valid", 1), ("chan", 6), ("gen", 8), ("carr_fcw", 32), ("code_fcw", 32),
                    ("coh_valid", 1), ("coh", 3), ("sec_valid", 1), ("sec_offset", 5))
 FLAGS = Struct(("rsvd", 1), ("lost", 1), ("first", 1), ("slew", 1), ("loop", 1), ("applied", 1))
-ALIGN = Struct(("epoch_mod", 5), ("sec_index", 5), ("coh", 3))
+ALIGN = Struct(("epoch_mod", 5), ("sec_index", 5), ("coh", 3), ("epochs", 5))
 DUMP_HDR = Struct(("epoch", 32), ("rx_time", 64), ("carr_fcw_used", 32), ("code_fcw_used", 32),
                   ("carr_fcw_next", 32), ("code_fcw_next", 32), ("gen", 8), ("flags", FLAGS),
                   ("align", ALIGN))
@@ -223,6 +223,7 @@ class Channel:
     coh: int = 0
     sec_epoch: int = 0
     sec_index: int = 0
+    dump_epoch: int = 0
     slew_seen: bool = False
     first: bool = False
     applied_epoch: int = 0
@@ -261,6 +262,8 @@ class CorrModel:
             ch.stepped = False
             ch.coh = 0
             ch.sec_epoch = ch.sec_index = 0
+            # the start sample is no epoch sample, so the first interval counts from epoch 1
+            ch.dump_epoch = 1
             ch.slew_seen = False
             ch.first = True
             ch.start = rx_time
@@ -272,7 +275,8 @@ class CorrModel:
         epoch_sample = not init and ch.stepped and ch.chip % epoch_len == 0
         dump = epoch_sample and coh_boundary(ch.coh, self.sec_of(ch, epoch))
         update = ch.pending if dump else None
-        align = dict(epoch_mod=epoch % SEC_PERIOD, sec_index=self.sec_of(ch, epoch), coh=ch.coh)
+        align = dict(epoch_mod=epoch % SEC_PERIOD, sec_index=self.sec_of(ch, epoch), coh=ch.coh,
+                     epochs=epoch - ch.dump_epoch)
         if update is not None:
             ch.pending = None
             if update.sec_valid:
@@ -348,6 +352,7 @@ class CorrModel:
         ch.slew_seen = (ch.slew_seen and not dump) or slewing
         if dump:
             ch.first = False
+            ch.dump_epoch = epoch
         if update:
             ch.applied_epoch = epoch
             if update.coh_valid:

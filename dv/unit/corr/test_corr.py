@@ -94,23 +94,33 @@ def free_cycle(used, cycle):
 COH_EPOCHS = [1, 2, 4, 5, 10, 20]
 
 
-def expect_align(chan, hdr, offset, coh, what):
-    """Alignment of an entry whose secondary index is its epoch count plus offset, modulo 20."""
+def expect_align(chan, hdr, offset, coh, epochs, what):
+    """Alignment of an entry whose secondary index is its epoch count plus offset, modulo 20, and
+    whose interval holds the given number of epochs."""
     epoch = hdr["epoch"]
-    want = dict(epoch_mod=epoch % SEC_PERIOD, sec_index=(epoch + offset) % SEC_PERIOD, coh=coh)
+    want = dict(epoch_mod=epoch % SEC_PERIOD, sec_index=(epoch + offset) % SEC_PERIOD, coh=coh,
+                epochs=epochs)
     assert hdr["align"] == want, f"chan {chan} epoch {epoch} ({what}): align {hdr['align']} != {want}"
 
 
+def epochs_since(entries, at):
+    """Epochs from the dump before entry at, read from the epoch counts of the two entries."""
+    return entries[at]["epoch"] - entries[at - 1]["epoch"]
+
+
 def expect_schedule(chan, entries, land, offset, coh, what):
-    """Dumps after the landing epoch: every dump epoch whose index is a multiple of the length."""
+    """Dumps after the landing epoch: every dump epoch whose index is a multiple of the length.
+    The first interval starts at the landing epoch, so it is shorter when the landing index is not
+    a multiple of the length."""
     epoch = land
     for hdr in entries:
+        previous = epoch
         epoch += 1
         while (epoch + offset) % SEC_PERIOD % COH_EPOCHS[coh]:
             epoch += 1
         assert hdr["epoch"] == epoch, \
             f"chan {chan} ({what}): dump at epoch {hdr['epoch']}, expected {epoch}"
-        expect_align(chan, hdr, offset, coh, what)
+        expect_align(chan, hdr, offset, coh, epoch - previous, what)
 
 
 def loop_offsets(seen, chan, first):
@@ -736,8 +746,9 @@ async def test_loop_offset_lands_late(dut):
 
         # before and at the landing epoch the old index and length hold
         offset, coh = plan["before"]
-        expect_align(chan, entries[at - 1], offset, coh, "before the landing epoch")
-        expect_align(chan, entries[at], offset, coh, "landing epoch")
+        expect_align(chan, entries[at - 1], offset, coh, epochs_since(entries, at - 1),
+                     "before the landing epoch")
+        expect_align(chan, entries[at], offset, coh, epochs_since(entries, at), "landing epoch")
         assert entries[at]["flags"]["loop"] == 1
 
         # from there the index is the landing epoch count plus the offset
@@ -795,8 +806,9 @@ async def test_steer_index_after_loop_post(dut):
 
         at = [hdr["epoch"] for hdr in entries].index(land)
         offset, coh = (0, 0) if plan["dropped"] else (plan["offset"], plan["coh"])
-        expect_align(chan, entries[at - 1], offset, coh, "before the STEER")
-        expect_align(chan, entries[at], offset, coh, "STEER epoch")
+        expect_align(chan, entries[at - 1], offset, coh, epochs_since(entries, at - 1),
+                     "before the STEER")
+        expect_align(chan, entries[at], offset, coh, epochs_since(entries, at), "STEER epoch")
 
         # the STEER's index belongs to the landing epoch itself
         steer_offset = (plan["sec"] - land) % SEC_PERIOD
@@ -880,7 +892,8 @@ async def test_align_over_restart_and_skipped_dumps(dut):
             assert len(skipped) >= 3, f"chan {chan}: {len(skipped)} dumps in the window"
             assert any(hdr["flags"]["applied"] for hdr in skipped[:-1])
             assert read == loop_fields(skipped[-1]), f"chan {chan}: read {read} after the window"
-            expect_align(chan, skipped[-1], offset, coh, "newest dump after the window")
+            expect_align(chan, skipped[-1], offset, coh, epochs_since(skipped, -1),
+                         "newest dump after the window")
 
         if chan not in restarted:
             continue
@@ -892,11 +905,12 @@ async def test_align_over_restart_and_skipped_dumps(dut):
         back = next(hdr for c, hdr in reads if c > plan["opened"])
         assert back["epoch"] < old[-1]["epoch"] and back == loop_fields(after[2]), \
             f"chan {chan}: first read after the restart {back}"
-        expect_align(chan, back, 0, 0, "first read after the restart")
+        expect_align(chan, back, 0, 0, 1, "first read after the restart")
         for hdr in after:
             if hdr["flags"]["applied"]:
                 break
-            expect_align(chan, hdr, 0, 0, "after the restart")
+            # the first dump after the restart ends the partial epoch that the start sample began
+            expect_align(chan, hdr, 0, 0, int(hdr["epoch"] > 1), "after the restart")
 
 
 @cocotb.test()
@@ -978,6 +992,164 @@ async def test_align_past_16_bit_epochs(dut):
             f"chan {chan}: last dump at epoch {entries[-1]['epoch']}"
         reads = [hdr["epoch"] for hdr, _ in sc.seen["loop"][chan]]
         assert any(b < a for a, b in zip(reads, reads[1:])), f"chan {chan}: loop epochs never wrapped"
+
+
+def expect_life(chan, entries, landings, what):
+    """Entries from an OPEN on: a dump at epoch 1 that holds no whole epoch, one-epoch dumps after
+    it, then the schedule of every landing as (epoch, offset, length)."""
+    assert entries[0]["epoch"] == 1 and entries[0]["flags"]["first"], \
+        f"chan {chan} ({what}): first dump at epoch {entries[0]['epoch']}"
+    expect_align(chan, entries[0], 0, 0, 0, f"{what}, first dump")
+    applied = [hdr["epoch"] for hdr in entries if hdr["flags"]["applied"]]
+    assert applied == [land for land, _, _ in landings], \
+        f"chan {chan} ({what}): updates applied at epochs {applied}"
+    epochs = [hdr["epoch"] for hdr in entries]
+    segments = [(1, 0, 0)] + landings
+    for (land, offset, coh), following in zip(segments, landings + [None]):
+        stop = epochs.index(following[0]) + 1 if following else len(entries)
+        expect_schedule(chan, entries[epochs.index(land) + 1:stop], land, offset, coh, what)
+
+
+@cocotb.test()
+async def test_align_epochs_of_interval(dut):
+    """Epochs of the dumped interval at every length, after a length that lands off its own grid
+    and over an OPEN restart in the middle of an interval."""
+    sc = Scenario(seed=173, samples=1300)
+    rng = sc.rng
+    fast = 0xE0000000
+    coh2, coh4, coh5, coh10, coh20 = 1, 2, 3, 4, 5
+    carr = {}
+    for chan in range(CHANS):
+        event = open_event(rng, 2 + chan, chan, sig=SIG_CA, band=0, rec_en=0, code_len=3)
+        event.update.code_fcw = fast
+        carr[chan] = event.update.carr_fcw
+        sc.events.append(event)
+    used = {e.cycle for e in sc.events}
+
+    def steer(cycle, chan, coh, sec=None):
+        update = Update(carr_fcw=carr[chan], code_fcw=fast, coh_valid=1, coh=coh)
+        if sec is not None:
+            update.sec_valid, update.sec_phase = 1, sec
+        return Event(free_cycle(used, cycle), "cmd", chan, OP_STEER, update=update)
+
+    # settled length before the change, new length, STEER index and first interval
+    steady = {0: coh2, 1: coh4, 2: coh5, 3: coh10, 4: coh20}
+    changes = {5: (coh5, coh20, None, None), 6: (coh20, coh5, 7, 3), 7: (coh4, coh10, 13, 7),
+               8: (coh2, coh4, None, 2), 9: (coh5, coh2, 19, 1), 10: (coh10, coh20, 1, 19),
+               11: (coh20, coh20, 15, 5)}
+    restarted = {12: coh20, 13: coh10, 14: coh5, 15: coh20}
+    looped = {16: (6, coh10), 17: (11, coh5)}
+    for chan in looped:
+        sc.events.append(Event(free_cycle(used, 40 + chan), "cmd", chan, OP_LOOPS_ON))
+    before = {chan: plan[0] for chan, plan in changes.items()}
+    before.update(restarted)
+    for chan, coh in before.items():
+        sc.events.append(steer(1500 + 20 * chan, chan, coh))
+    probe = sc.model()
+
+    def landing(model, chan, after):
+        return next(d["hdr"]["epoch"] for d in model.dumps[chan]
+                    if d["cycle"] > after and d["hdr"]["flags"]["applied"])
+
+    plans = {chan: dict(landings=[(landing(probe, chan, 1500), 0, coh)])
+             for chan, coh in before.items()}
+
+    def post_between(chan, start, accept, make):
+        """Places a post between two dumps after start so that it lands at a dump that accept takes."""
+        dumps = [d for d in probe.dumps[chan] if d["cycle"] > start]
+        k = next(k for k in range(1, len(dumps)) if accept(dumps[k]["hdr"]["epoch"]))
+        cycle = (dumps[k - 1]["cycle"] + dumps[k]["cycle"]) // 2
+        sc.events.append(make(cycle))
+        assert sc.events[-1].cycle < dumps[k]["cycle"] - 2, f"chan {chan}: no room before the dump"
+        return dumps[k]["hdr"]["epoch"]
+
+    # one length from one epoch, landing at an index that is not a multiple of it
+    for chan, coh in steady.items():
+        length = COH_EPOCHS[coh]
+        residue = rng.randint(1, length - 1)
+        land = post_between(chan, 5000 + 40 * chan, lambda epoch: epoch % length == residue,
+                            lambda cycle: steer(cycle, chan, coh))
+        plans[chan] = dict(landings=[(land, 0, coh)], first=length - residue)
+
+    # a new length, and for most a new index, at a dump of the settled length
+    for chan, (_, coh, sec, first) in changes.items():
+        if sec is None:
+            if first is None:
+                accept = lambda epoch: epoch % COH_EPOCHS[coh]
+            else:
+                accept = lambda epoch: COH_EPOCHS[coh] - epoch % COH_EPOCHS[coh] == first
+        else:
+            accept = lambda epoch: True
+        land = post_between(chan, 5000 + 40 * chan, accept, lambda cycle: steer(cycle, chan, coh, sec))
+        offset = 0 if sec is None else (sec - land) % SEC_PERIOD
+        plans[chan]["landings"].append((land, offset, coh))
+        if first is None:
+            first = COH_EPOCHS[coh] - land % COH_EPOCHS[coh]
+        plans[chan]["first"] = first
+
+    # loop posts of an offset and a length, landing off the new length's grid
+    for chan, (offset, coh) in looped.items():
+        def make(cycle):
+            post = loop_post(rng, free_cycle(used, cycle), chan, offset, coh)
+            post.update.code_fcw = fast
+            return post
+        length = COH_EPOCHS[coh]
+        land = post_between(chan, 5000 + 40 * chan, lambda epoch: (epoch + offset) % length, make)
+        plans[chan] = dict(landings=[(land, offset, coh)],
+                           first=length - (land + offset) % SEC_PERIOD % length)
+
+    # OPEN again in the middle of an interval of the settled length
+    for chan in restarted:
+        dumps = [d for d in probe.dumps[chan] if d["cycle"] > 5000 + 40 * chan]
+        cycle = free_cycle(used, (dumps[0]["cycle"] + dumps[1]["cycle"]) // 2)
+        event = open_event(rng, cycle, chan, sig=SIG_CA, band=0, rec_en=0, code_len=3)
+        event.update.code_fcw = fast
+        carr[chan] = event.update.carr_fcw
+        sc.events.append(event)
+        plans[chan].update(last=dumps[0]["hdr"]["epoch"], after=[])
+    probe = sc.model()
+
+    # one of them is steered to 4 epochs before its first epoch, which lands at epoch 1
+    chan = 15
+    start = sc.visit_cycle(probe.chans[chan].start, chan)
+    first_dump = next(d for d in probe.dumps[chan] if d["cycle"] > start)
+    assert first_dump["hdr"]["epoch"] == 1
+    sc.events.append(steer((start + first_dump["cycle"]) // 2, chan, coh4))
+    assert start < sc.events[-1].cycle < first_dump["cycle"] - 2
+    plans[chan]["after"] = [(1, 0, coh4)]
+    plans[chan]["first"] = 3
+    sc.events.sort(key=lambda e: e.cycle)
+    await play(dut, sc)
+
+    for chan, plan in plans.items():
+        entries = [hdr for hdr, _ in sc.seen["written"][chan]]
+        if chan in restarted:
+            opened = max(k for k, hdr in enumerate(entries) if hdr["flags"]["first"])
+            entries, after = entries[:opened], entries[opened:]
+            assert entries[-1]["epoch"] == plan["last"], \
+                f"chan {chan}: last dump before the restart at epoch {entries[-1]['epoch']}"
+            assert entries[-1]["align"]["epochs"] == COH_EPOCHS[restarted[chan]]
+            expect_life(chan, after, plan["after"], "after the restart")
+            assert len(after) >= 4, f"chan {chan}: {len(after)} dumps after the restart"
+            if plan["after"]:
+                assert after[1]["align"]["epochs"] == plan["first"], \
+                    f"chan {chan}: first interval after epoch 1 of {after[1]['align']['epochs']} epochs"
+        expect_life(chan, entries, plan["landings"], "from the first OPEN")
+        if chan in restarted:
+            continue
+
+        # the short first interval, then at least two of the full length
+        land, _, coh = plan["landings"][-1]
+        at = [hdr["epoch"] for hdr in entries].index(land)
+        spans = [hdr["align"]["epochs"] for hdr in entries[at + 1:]]
+        assert plan["first"] < COH_EPOCHS[coh], f"chan {chan}: landing on the grid"
+        assert spans[0] == plan["first"] and spans[1:3] == [COH_EPOCHS[coh]] * 2, \
+            f"chan {chan}: intervals of {spans[:3]} epochs after the landing at epoch {land}"
+        if chan in looped:
+            reads = [hdr["align"] for hdr, _ in sc.seen["loop"][chan]
+                     if hdr["epoch"] == (land + plan["first"]) & LOOP_EPOCH_MASK]
+            assert [align["epochs"] for align in reads] == [plan["first"]], \
+                f"chan {chan}: loop reads of the first dump after the landing {reads}"
 
 
 @cocotb.test()
