@@ -556,7 +556,9 @@ offset at the epoch where the post is applied. It can hold the posts of chosen c
 or random number of epochs before they become pending, so that a post lands late or is replaced
 before it lands. It can also hide a channel's dumps from the loops for a window of epochs, counted
 from the start of the run or from the epoch at which the channel's first post of the long length or
-of a secondary phase becomes pending. Four tests use them, all at 40 dB-Hz.
+of a secondary phase becomes pending. Finally it can lose the seed post or the first post of the
+long length, which is then dropped or replaced by the channel's next post. Six tests use these
+settings.
 
 .. list-table::
    :header-rows: 1
@@ -583,6 +585,21 @@ of a secondary phase becomes pending. Four tests use them, all at 40 dB-Hz.
        landing, the dump after it, or those and the dump before it are hidden. Every landing must
        give the true index, and the channels must keep the wipe-off aligned, hold the pilot on the
        side that ``pilot_inv`` reports without a slip and reach the long length
+   * - ``test_first_long_one_epoch``
+     - twelve C/A channels at 2 ms whose first post of the long length is dropped or replaced.
+       The repost lands at an odd index, and the 1 ms dump at the landing is hidden, so the next
+       dump spans one epoch. That dump must leave the amplitude as it is, the amplitude must be
+       rescaled at the first dump of two epochs, and every C/N0 block at 2 ms must read within
+       0.1 dB of the estimator's model on the same sums. The true ``bit_phase``, lock, no slip
+       and dumps on the bit edges are required as well
+   * - ``test_length_post_lost``
+     - eight C/A channels at 20 ms and eight L5 channels at 10 ms, all with ``ctrl[4]`` clear, at
+       45 dB-Hz and 3 Hz from the handover, whose seed post is dropped or replaced. The long
+       length must land within 3 epochs of the lost post, and the loops must hold phase lock
+       without a slip. Eight C/A channels with ``ctrl[4]`` are handed over again at 20 ms (LOOPS
+       off and on at epoch 1,415) and lose their seed post in the same ways. Their length must go
+       back to 1 ms, and they must reach the true ``bit_phase`` and 20 ms again with the dumps on
+       the bit edges
 
 .. list-table:: C/A, Costas on the data prompt
    :header-rows: 1

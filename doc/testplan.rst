@@ -254,6 +254,12 @@ Scenarios
    * - An L5 NH20 phase that lands late, or at a dump that the loops skip, gives the right index and the long length
      - ``loop::test_skipped_nh_phase_dump``
      - ``SyncLengthReposted`` (``cph_loop_sync``)
+   * - A lost first post of a 2 ms length whose repost lands at an odd index behind a skipped dump leaves the one-epoch dump after it out of the rescale and the C/N0 block
+     - ``loop::test_first_long_one_epoch``
+     -
+   * - A dropped or replaced seed post still brings a channel without sync to its long length, and a channel with sync handed over at 20 ms back to 1 ms and bit sync
+     - ``loop::test_length_post_lost``
+     -
    * - The loops hold no code bias at a code FCW between two values (known failure)
      - ``loop::test_rounding_bias``
      -

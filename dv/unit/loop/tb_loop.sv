@@ -64,6 +64,13 @@ module tb_loop;
   int gap_from[NumChannels];
   int gap_len[NumChannels];
   int gap_step_milli[NumChannels];
+  // A lost post is the seed post (1) or the first post of the long length (2) from epoch lose_from
+  // on. It is dropped, or replaced by the channel's next post. With lose_odd set, posts of the long
+  // length stay lost until one would land at an odd secondary index.
+  int lose_kind[NumChannels];
+  int lose_from[NumChannels];
+  int lose_replace[NumChannels];
+  int lose_odd[NumChannels];
   logic py_cfg_valid;
   chan_t py_cfg_chan;
   loop_cfg_t py_cfg;
@@ -87,10 +94,13 @@ module tb_loop;
   int stalled_epoch;
   int skipped;
   int replaced_of[NumChannels];
+  int lost_at[NumChannels];
+  int lost_count[NumChannels];
   int gap_base[NumChannels];
   int held_lost;
   int j_of[NumChannels];
   int t_of[NumChannels];
+  int open_epochs[NumChannels];
   coh_e coh_now[NumChannels];
   coh_e coh_posted[NumChannels];
 
@@ -274,13 +284,16 @@ module tb_loop;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // LOOPS commands bump the generation, as the correlator does
+  // LOOPS commands bump the generation, and LOOPS off drops a pending loop post, as the
+  // correlator does
   always @(posedge clk) begin
     if (cfg_valid) begin
       gen[cfg_chan] <= gen[cfg_chan] + 1'b1;
       loop_mode[cfg_chan] <= cfg.ctrl[0];
       if (cfg.ctrl[0]) begin
         cfg_saved[cfg_chan] <= cfg;
+      end else if (pend_loop[cfg_chan]) begin
+        pend_valid[cfg_chan] = 1'b0;
       end
     end
   end
@@ -295,6 +308,9 @@ module tb_loop;
   int held_count[NumChannels];
   int last_due[NumChannels];
   loop_post_t last_post[NumChannels];
+  loop_post_t lost_post[NumChannels];
+  logic [NumChannels-1:0] lost_waiting;
+  logic [NumChannels-1:0] lose_done;
   int unsigned hold_state;
 
   function automatic int hold_draw(int ch);
@@ -315,6 +331,30 @@ module tb_loop;
       pend[p.chan].coh = p.coh;
       pend[p.chan].sec_valid = p.sec_valid;
       pend[p.chan].sec_phase = p.sec_offset;
+    end
+  endfunction
+
+  function automatic logic losing(int ch, loop_post_t p, int due);
+    int index;
+    if (lose_kind[ch] == 0 || lose_done[ch] || epoch_now < lose_from[ch]) return 1'b0;
+    if (lose_kind[ch] == 1) return seeding[ch] && lost_count[ch] == 0;
+    if (!p.coh_valid || p.coh == Coh1) return 1'b0;
+    if (lost_count[ch] == 0) return 1'b1;
+    index = p.sec_valid ? (due + int'(p.sec_offset)) % SecPeriod :
+        (j_of[ch] + due - epoch_now) % SecPeriod;
+    return lose_odd[ch] != 0 && index % 2 == 0;
+  endfunction
+
+  function automatic void hold_or_pend(int ch, loop_post_t p, int due);
+    if (hold_max[ch] == 0) begin
+      make_pending(p);
+    end else if (held_count[ch] < HoldDepth) begin
+      held[ch][held_count[ch]] = p;
+      held_due[ch][held_count[ch]] = due;
+      held_count[ch]++;
+      last_due[ch] = due;
+    end else begin
+      held_lost++;
     end
   endfunction
 
@@ -342,23 +382,28 @@ module tb_loop;
       if (hold_max[ch] > 0) begin
         due = epoch_now + 1 + hold_draw(ch);
         if (due < last_due[ch]) due = last_due[ch];
-        last_due[ch] = due;
-        if (held_count[ch] < HoldDepth) begin
-          held[ch][held_count[ch]] = post;
-          held_due[ch][held_count[ch]] = due;
-          held_count[ch]++;
-        end else begin
-          held_lost++;
-        end
-      end else begin
-        make_pending(post);
       end
 
-      // gap windows that start from the epoch where a post of the long length or a secondary
-      // phase first becomes pending
-      if (gap_base[ch] == NoGap && ((gap_kind[ch] == 2 && post.coh_valid && post.coh != Coh1) ||
-                                    (gap_kind[ch] == 3 && post.sec_valid))) begin
-        gap_base[ch] = due;
+      // A lost post that waits for replacement becomes pending just before the channel's next
+      // post, which replaces it at once. A lost post that meets another lost post is replaced by it.
+      if (losing(ch, post, due)) begin
+        if (lost_waiting[ch]) replaced_of[ch]++;
+        lost_post[ch] = post;
+        lost_waiting[ch] = lose_replace[ch] != 0;
+        if (lost_count[ch] == 0) lost_at[ch] = epoch_now;
+        lost_count[ch]++;
+      end else begin
+        if (lost_count[ch] > 0) lose_done[ch] = 1'b1;
+        if (lost_waiting[ch]) hold_or_pend(ch, lost_post[ch], due);
+        lost_waiting[ch] = 1'b0;
+        hold_or_pend(ch, post, due);
+
+        // gap windows that start from the epoch where a post of the long length or a secondary
+        // phase first becomes pending
+        if (gap_base[ch] == NoGap && ((gap_kind[ch] == 2 && post.coh_valid && post.coh != Coh1) ||
+                                      (gap_kind[ch] == 3 && post.sec_valid))) begin
+          gap_base[ch] = due;
+        end
       end
     end
   end
@@ -629,9 +674,14 @@ module tb_loop;
       held_count[ch] = 0;
       last_due[ch] = 0;
       replaced_of[ch] = 0;
+      lost_at[ch] = 0;
+      lost_count[ch] = 0;
+      lost_waiting[ch] = 1'b0;
+      lose_done[ch] = 1'b0;
       gap_base[ch] = (gap_kind[ch] == 1) ? 0 : NoGap;
       j_of[ch] = 0;
       t_of[ch] = (nh_on != 0) ? (ch + nh_base) % SecPeriod : 0;
+      open_epochs[ch] = 0;
       coh_now[ch] = Coh1;
       coh_posted[ch] = Coh1;
       for (int n = 0; n < SumsPerDump; n++) begin
@@ -665,6 +715,7 @@ module tb_loop;
           phase_err[ch] = phase_err[ch] + real'(gap_step_milli[ch]) / 1000.0;
         end
         correlate(ch, k);
+        open_epochs[ch]++;
         used_carr = carr_fcw[ch];
         used_code = code_fcw[ch];
         j_of[ch] = (j_of[ch] + 1) % SecPeriod;
@@ -738,6 +789,8 @@ module tb_loop;
           mbox[ch].hdr.align.epoch_mod = sec_t'(k % SecPeriod);
           mbox[ch].hdr.align.sec_index = sec_t'(index);
           mbox[ch].hdr.align.coh = coh_dumped;
+          mbox[ch].hdr.align.epochs = 5'(open_epochs[ch]);
+          open_epochs[ch] = 0;
         end
         // the loop state is that of the dumps up to the previous epoch
         if (record_on != 0) begin

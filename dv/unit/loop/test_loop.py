@@ -116,16 +116,21 @@ def settings(dut, data_seed, **kw):
     per_channel(dut)
 
 
-# per-channel post holds (epochs) and gap windows of dumps hidden from the loops
+# per-channel post holds (epochs), gap windows of dumps hidden from the loops and lost posts
 GAP_NONE, GAP_EPOCH, GAP_LONG_POST, GAP_SEC_POST = range(4)
+LOSE_NONE, LOSE_SEED, LOSE_FIRST_LONG = range(3)
 
 
-def per_channel(dut, channels=range(NUM_CH), hold=(0, 0), gap=GAP_NONE, start=0, length=0, step=0.0):
+def per_channel(dut, channels=range(NUM_CH), hold=(0, 0), gap=GAP_NONE, start=0, length=0, step=0.0,
+                lose=LOSE_NONE, lose_from=0, replace=False, odd=False):
     """Posts of the channels wait hold[0] to hold[1] epochs before they become pending. Their
     dumps are hidden from the loops for `length` epochs from `start`, counted from epoch 0
     (GAP_EPOCH) or from the epoch at which the first post of the long length (GAP_LONG_POST) or
     of a secondary phase (GAP_SEC_POST) becomes pending. `step` cycles are added to the true
-    carrier phase at the first epoch of the window."""
+    carrier phase at the first epoch of the window. The seed post (LOSE_SEED) or the first post
+    of the long length (LOSE_FIRST_LONG) from epoch `lose_from` on is lost, dropped or replaced
+    by the channel's next post, and with `odd` the posts of the long length stay lost until one
+    would land at an odd secondary index. A lost post does not start a gap window."""
     for ch in channels:
         dut.hold_min[ch].value = hold[0]
         dut.hold_max[ch].value = hold[1]
@@ -133,6 +138,10 @@ def per_channel(dut, channels=range(NUM_CH), hold=(0, 0), gap=GAP_NONE, start=0,
         dut.gap_from[ch].value = start
         dut.gap_len[ch].value = length
         dut.gap_step_milli[ch].value = round(step * 1000)
+        dut.lose_kind[ch].value = lose
+        dut.lose_from[ch].value = lose_from
+        dut.lose_replace[ch].value = int(replace)
+        dut.lose_odd[ch].value = int(odd)
 
 
 async def load_noise(dut):
@@ -1116,6 +1125,204 @@ async def test_skipped_nh_phase_dump(dut):
     for problem in problems:
         dut._log.error(problem)
     assert ok and not problems
+
+
+@cocotb.test()
+async def test_first_long_one_epoch(dut):
+    """C/A at 2 ms whose first long post is lost and whose repost lands at an odd index behind a
+    hidden 1 ms dump: the one-epoch dump that follows is neither rescaled nor taken into the C/N0
+    block, and the rescale comes at the first dump that spans two epochs."""
+    channels = 12
+    epochs = 1600
+    coh_ms = 2
+    coh_code = lc.COH_CODES[coh_ms]
+    replaced = range(6, 12)
+    lost = dict(gap=GAP_LONG_POST, start=0, length=1, lose=LOSE_FIRST_LONG, odd=True)
+    holds = ((range(0, 6), lost), (replaced, dict(lost, replace=True)))
+    ctrl, _ = await sync_run(dut, 900, epochs, channels, holds, coh_ms=coh_ms, bn_t=0.04)
+    await run(dut)
+    ok = check_harness(dut, dut._log)
+    records = rec.read_records(RESULT_FILE, epochs, channels)
+
+    problems = []
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        truth = (ch + 5) % 20
+        lost_at = int(dut.lost_at[ch].value)
+        if not status["bit_sync"] or status["bit_phase"] != truth:
+            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
+                            f"true {truth}")
+        if not lost_at or (ch in replaced and not int(dut.replaced_of[ch].value)):
+            problems.append(f"ch {ch}: first long post lost at epoch {lost_at}, "
+                            f"{int(dut.replaced_of[ch].value)} posts replaced")
+        found = bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, 100)
+        if found is None:
+            continue
+        landing = found[0] + 1
+        index = int(rows[landing - 1, rec.APPLIED_SEC])
+        if index % 2 == 0 or rows[landing - 1, rec.SKIPPED] != 1:
+            problems.append(f"ch {ch}: long length landed at epoch {landing} with index {index}, "
+                            f"hidden {int(rows[landing - 1, rec.SKIPPED])}")
+            continue
+
+        # the dump one epoch after the landing, then the first dump of two epochs
+        taken = processed(rows)
+        short, first = taken[taken > landing][:2]
+        if short != landing + 1 or first != landing + 3:
+            problems.append(f"ch {ch}: dumps taken at epochs {short} and {first} after the "
+                            f"landing at epoch {landing}")
+            continue
+        amp = state_around(rows, short, rec.AMP)
+        if amp[1] / max(amp[0], 1) > 1.5:
+            problems.append(f"ch {ch}: amplitude {amp[0]} to {amp[1]} at the one-epoch dump of "
+                            f"epoch {short}")
+        amp = state_around(rows, first, rec.AMP)
+        if amp[1] / max(amp[0], 1) < 1.5:
+            problems.append(f"ch {ch}: amplitude {amp[0]} to {amp[1]} at the first long dump, "
+                            f"epoch {first}")
+
+        # every block at 2 ms starts from the first long dump and matches the estimator's model
+        blocks = [b for b in cn0_blocks(rows, ctrl) if b[0] == coh_ms]
+        if len(blocks) < 2:
+            problems.append(f"ch {ch}: {len(blocks)} complete C/N0 blocks at {coh_ms} ms")
+        for _, last, model, reported in blocks:
+            if abs(reported - model) > CN0_MODEL_LIMIT:
+                problems.append(f"ch {ch}: block ending at epoch {last + 1} reads {reported:.2f} "
+                                f"dB-Hz, model {model:.2f}")
+        dut._log.info(f"ch {ch}: first long post lost at epoch {lost_at}, length landed at epoch "
+                      f"{landing} with index {index}, first long dump at epoch {first}, "
+                      f"C/N0 {status['cn0']:.2f} dB-Hz")
+    for problem in problems:
+        dut._log.error(problem)
+    assert ok and not problems
+
+
+SEED_LOST_CN0 = 45
+SEED_LOST_DOPPLER = 3.0
+HANDOVER_EPOCH = 1415
+
+
+async def unsynced_seed_lost(dut, sig, coh_ms, seed):
+    """Channels without sync at a long length whose seed post, the first to carry the length, is
+    dropped (0 to 3) or replaced (4 to 7), with a 3 Hz error at the handover."""
+    channels = 8
+    epochs = 1000
+    coh_code = lc.COH_CODES[coh_ms]
+    replaced = range(4, 8)
+    period = coh_ms * 1e-3
+    await reset(dut)
+    write_noise(seed, epochs, channels=channels)
+    settings(dut, seed, epochs=epochs, channels=channels, sig_mode=sig,
+             amplitude_milli=int(amplitude(SEED_LOST_CN0) * 1000),
+             dopp_offset_mhz=round(SEED_LOST_DOPPLER * 1000), record_on=1)
+    per_channel(dut, range(0, 4), lose=LOSE_SEED)
+    per_channel(dut, replaced, lose=LOSE_SEED, replace=True)
+    await load_noise(dut)
+    await loops_on(dut, sig, channels=range(channels), pll_bn=0.2 / period, fll_bn=0.1 / period,
+                   dll_bn=0.05 / period, coh_ms=coh_ms, block_shift=5)
+    await run(dut)
+    problems = [] if check_harness(dut, dut._log) else ["harness"]
+    records = rec.read_records(RESULT_FILE, epochs, channels)
+
+    name = "C/A" if sig == lc.SIG_CA else "L5"
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        lost_at = int(dut.lost_at[ch].value)
+        if not lost_at or (ch in replaced and not int(dut.replaced_of[ch].value)):
+            problems.append(f"ch {ch}: seed post lost at epoch {lost_at}, "
+                            f"{int(dut.replaced_of[ch].value)} posts replaced")
+        found = long_length_change(ch, rows, coh_code, status, problems)
+        if found is None:
+            problems.append(f"ch {ch}: phase error {rows[-1, rec.PHASE]:+.2f} cycle at the "
+                            f"end, length code {int(dut.coh_now[ch].value)} in effect")
+            continue
+        change, _, after = found
+        epochs_after = after + 1
+        if change + 1 > lost_at + 3 or np.any(np.diff(epochs_after) != coh_ms):
+            problems.append(f"ch {ch}: length landed at epoch {change + 1}, dumps after "
+                            f"it at {epochs_after[:6]}...")
+        ends = np.concatenate(([change + 1], epochs_after))
+        slipped = rec.slips(rec.interval_means(rows[:, rec.PHASE], ends))
+        delay = np.abs(rec.interval_means(rows[:, rec.DELAY], ends)).max()
+        if slipped or not status["phase_lock"] or delay >= CODE_LOCK:
+            problems.append(f"ch {ch}: {slipped} slips, phase lock {status['phase_lock']}, code "
+                            f"error up to {delay:.3f} chip")
+        dut._log.info(f"ch {ch}: seed post lost at epoch {lost_at}, {coh_ms} ms landed at "
+                      f"epoch {change + 1}, phase error {rows[-1, rec.PHASE]:+.3f} cycle at the "
+                      f"end, phase lock {status['phase_lock']}, C/N0 {status['cn0']:.2f} dB-Hz")
+    return [f"{name} at {coh_ms} ms, {problem}" for problem in problems]
+
+
+async def loops_off_on(dut, epoch, channels, ctrl, coefs):
+    """LOOPS off and on again for the channels once the run reaches the epoch."""
+    while int(dut.epoch_now.value) < epoch:
+        await FallingEdge(dut.clk)
+    await configure(dut, channels, ctrl & ~1, coefs)
+    await configure(dut, channels, ctrl, coefs)
+
+
+async def handover_seed_lost(dut, seed):
+    """C/A channels with sync that are handed over again at 20 ms (LOOPS off and on) and whose
+    seed post, which takes the length back to one epoch, is dropped (0 to 3) or replaced (4 to
+    7)."""
+    channels = 8
+    epochs = 2800
+    coh_ms = 20
+    coh_code = lc.COH_CODES[coh_ms]
+    handover = HANDOVER_EPOCH
+    replaced = range(4, 8)
+    lost = dict(lose=LOSE_SEED, lose_from=handover)
+    holds = ((range(0, 4), lost), (replaced, dict(lost, replace=True)))
+    ctrl, coefs = await sync_run(dut, seed, epochs, channels, holds)
+    cocotb.start_soon(loops_off_on(dut, handover, range(channels), ctrl, coefs))
+    await run(dut)
+    problems = [] if check_harness(dut, dut._log) else ["harness"]
+    records = rec.read_records(RESULT_FILE, epochs, channels)
+
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        truth = (ch + 5) % 20
+        lost_at = int(dut.lost_at[ch].value)
+        if rows[handover - 1, rec.LENGTH] != coh_ms:
+            problems.append(f"ch {ch}: length {int(rows[handover - 1, rec.LENGTH])} at the "
+                            f"handover")
+            continue
+        if lost_at < handover or (ch in replaced and not int(dut.replaced_of[ch].value)):
+            problems.append(f"ch {ch}: seed post lost at epoch {lost_at}, "
+                            f"{int(dut.replaced_of[ch].value)} posts replaced")
+        short = np.flatnonzero(rows[handover:, rec.APPLIED_COH] == lc.COH_CODES[1])
+        if not short.size:
+            problems.append(f"ch {ch}: length not back to 1 ms after the handover, length "
+                            f"code {int(dut.coh_now[ch].value)} in effect")
+            continue
+        if not status["bit_sync"] or status["bit_phase"] != truth:
+            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase "
+                            f"{status['bit_phase']}, true {truth}")
+
+        # from a multiple of 20 epochs, so that the bit edges keep their epochs modulo 20
+        base = handover - handover % 20
+        found = bit_edges_kept(ch, rows[base:], coh_ms, coh_code, truth, status, problems, 10)
+        back = handover + short[0] + 1
+        again = base + found[0] + 1 if found is not None else None
+        dut._log.info(f"ch {ch}: seed post lost at epoch {lost_at}, 1 ms from epoch {back}, "
+                      f"{coh_ms} ms again from epoch {again}, C/N0 {status['cn0']:.2f} dB-Hz")
+    return [f"handover, {problem}" for problem in problems]
+
+
+@cocotb.test()
+async def test_length_post_lost(dut):
+    """Seed posts lost before they land: channels without sync still reach their long length and
+    lock, and a channel with sync handed over at 20 ms goes back to 1 ms and reaches bit sync."""
+    problems = []
+    problems += await unsynced_seed_lost(dut, lc.SIG_CA, 20, 910)
+    problems += await unsynced_seed_lost(dut, lc.SIG_L5, 10, 920)
+    problems += await handover_seed_lost(dut, 930)
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems
 
 
 @cocotb.test()
