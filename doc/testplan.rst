@@ -262,7 +262,7 @@ Scenarios
      -
    * - A dropped or replaced seed post still brings a channel without sync to its long length, and a channel with sync handed over at 20 ms back to 1 ms and bit sync
      - ``loop::test_length_post_lost``
-     -
+     - ``SyncLengthReposted`` (``cph_loop_sync``)
    * - The loops hold no code bias at a code FCW between two values (known failure)
      - ``loop::test_rounding_bias``
      -
