@@ -102,9 +102,9 @@ folder where the row says `all`), and the rows share the compiled Verilator runt
 a file in `dv/mutants/equiv` is proved equivalent by yosys-abc `dsec` on both sides of the unit from
 any common power-up state.
 
-One `.ci/run` of this revision from a fresh clone with an empty HOME took 37 minutes (2,224 s) on
-eight cores: 346 tests passed with 19 expected failures, every proof passed, and the 60 planted
-faults took 431 s. A layout run kept the machine busy beside it.
+One `.ci/run` of this revision from a fresh clone with an empty HOME took 45 minutes (2,675 s) on
+eight cores: 364 tests passed with 19 expected failures, every proof passed, and the 60 planted
+faults took 441 s. Two layout runs kept the machine busy beside it.
 
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
@@ -132,17 +132,17 @@ has not run (see known issues).
 | search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
 | detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
-| synthesis, default build | 360 MHz at the slow corner | 407,595 cells, 89,534 µm², 81,434 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -463.0 ps at WC on the unbuffered fanout of a command flop of the host into the snapshot register of engine 2 (-363.8 ps at macro pins), +797.9 ps after `repair_design` (+1,185.3 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
+| synthesis, default build | 360 MHz at the slow corner | on the revision before the mend of R26, which changed `cph_corr` and `cph_loop`: 407,595 cells, 89,534 µm², 81,434 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -463.0 ps at WC on the unbuffered fanout of a command flop of the host into the snapshot register of engine 2 (-363.8 ps at macro pins), +797.9 ps after `repair_design` (+1,185.3 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,339 cells, 0 unrouted nets, 0 DRC violations, setup slack +819.8 ps (WC) and +1,396.8 ps (BC), hold slack +47.4 ps (WC) and +22.8 ps (BC) | `make pnr` (`pnr-cph_code`) |
 | layout, `cph_fe` | same | 44,399 cells, 0 unrouted nets, 0 DRC violations, setup slack +585.2 ps (WC) and +716.0 ps (BC), hold slack +59.4 ps (WC) and +17.6 ps (BC); detailed routing took 57 minutes at five threads and peaked at 14.9 GB | `make pnr` (`pnr-cph_fe`) |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`) on the third attempt; the first, at the block's 30 ps, missed hold by 15.0 ps at BC on the write data of the snapshot macros, and the second, at 70 ps, reached the hold buffer limit in clock-tree synthesis | `make pnr` (`pnr-cph_acq`) |
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC) | `make pnr` (`pnr-cph_host`) |
-| layout, `cph_loop` at one engine | same | 33,607 cells, 0 unrouted nets, 0 DRC violations, setup slack +549.7 ps (WC) and +858.5 ps (BC), hold slack +54.7 ps (WC) and +24.0 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`) on the second attempt; the first, at the block's 2 um, left a channel too narrow for the power straps (PDN-0179) | `make pnr` (`pnr-cph_loop`) |
+| layout, `cph_loop` at one engine | same | 31,835 cells, 0 unrouted nets, 0 DRC violations, setup slack +503.6 ps (WC) and +845.4 ps (BC), hold slack +59.0 ps (WC) and +23.6 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`), which an earlier revision needed because the block's 2 um left a channel too narrow for the power straps (PDN-0179); detailed routing took 49 minutes at six threads and peaked at 12.9 GB | `make pnr` (`pnr-cph_loop`) |
 | layout, `cph_corr` at one engine | same | 38,735 cells (2,846 of them in its code generator), 0 unrouted nets, 0 DRC violations, setup slack +413.1 ps (WC) and +1,215.2 ps (BC), hold slack +62.5 ps (WC) and +15.2 ps (BC), at 30% utilization with a 4 um macro halo (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`) on the third attempt; at the block's 40% detailed placement found no site for 50 cells between the register-file macros, and at 30% alone two macros left a channel too narrow for the power straps | `make pnr` (`pnr-cph_corr`) |
 | joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_fe` has no finished layout of this revision | `make sta-top` |
-| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (3,441 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (902 s), on the reduced netlist (162,796 cells) of this revision; its RTL form with unwritten words unknown passes (165 s) | `make gate`, `make gate-rtl` |
-| coverage | 90% of lines and branches, every cover point of the test plans | 99.3% of lines and 98.5% of branches over the engine and the anti-jam block, 61 of 61 cover points, from the `make test` runs | `make coverage` |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (3,441 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (902 s), on the reduced netlist (162,796 cells) of the revision before the mend of R26; the RTL form of this revision with unwritten words unknown passes (95 s) | `make gate`, `make gate-rtl` |
+| coverage | 90% of lines and branches, every cover point of the test plans | 99.5% of lines and 98.7% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 431 s inside the CI run | `make mutants` |
 
@@ -161,7 +161,8 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
 
-Cells and area per unit of the full-size default build (`make synth` on this revision, the units
+Cells and area per unit of the full-size default build (`make synth` on the revision before the mend
+of R26, the units
 kept as hierarchy, `cph_code` counted apart from the rest of `cph_corr`). Before the slot state,
 sums, mailbox, snapshot banks and loop configuration moved into register files the same build was
 818,578 cells and 126,467 µm².
@@ -236,6 +237,7 @@ RTL runs in parallel).
 | issue | reason |
 |---|---|
 | `make sta-top` has not run | it needs a passing layout of every unit of this revision; its mechanics were checked only on the synthesized unit netlists with ideal clocks, where the unbuffered reset and enable nets give large negative setup slack, so no figure of that run is a result |
+| `make synth` and `make gate` are of the revision before the mend of R26 | the mend changed `cph_corr` and `cph_loop`. Both have passing layouts of this revision and `make gate-rtl` passes on it, but the full-size synthesis and the gate-level run of the reduced netlist (about an hour in Icarus) did not run on it, because the layouts of this revision held the machine's memory |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
