@@ -841,6 +841,30 @@ def bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, least):
     return change, epochs_after
 
 
+# bit edges of sync_run channel k at epoch counts k + 5 modulo 20
+SYNC_BIT_BASE = 5
+
+
+def sync_bit_phase(ch):
+    """Epoch count modulo 20 of the bit edges of a sync_run channel."""
+    return (ch + SYNC_BIT_BASE) % 20
+
+
+def check_bit_phase(ch, status, problems):
+    """Bit sync at the true bit phase, which is returned."""
+    truth = sync_bit_phase(ch)
+    if not status["bit_sync"] or status["bit_phase"] != truth:
+        problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
+                        f"true {truth}")
+    return truth
+
+
+async def finish_run(dut, epochs, channels):
+    """Run to the end, then the harness check and the records of every epoch."""
+    await run(dut)
+    return check_harness(dut, dut._log), rec.read_records(RESULT_FILE, epochs, channels)
+
+
 async def sync_run(dut, seed, epochs, channels, holds, gaps=(), sig=lc.SIG_CA, coh_ms=20, bn_t=0.1):
     """Channels with sync at one long length, with the holds and gap windows given as
     (channels, per_channel keywords). Returns the loop words."""
@@ -850,7 +874,8 @@ async def sync_run(dut, seed, epochs, channels, holds, gaps=(), sig=lc.SIG_CA, c
     write_noise(seed, epochs, channels=channels, groups=1 if costas else 2)
     settings(dut, seed, epochs=epochs, channels=channels, sig_mode=sig,
              amplitude_milli=int(amplitude(LATE_CN0) * 1000), data_on=int(costas),
-             l5_data_on=int(not costas), nh_on=int(not costas), bit_base=5, nh_base=7, record_on=1)
+             l5_data_on=int(not costas), nh_on=int(not costas), bit_base=SYNC_BIT_BASE, nh_base=7,
+             record_on=1)
     for group, kw in list(holds) + list(gaps):
         per_channel(dut, group, **kw)
     await load_noise(dut)
@@ -872,19 +897,14 @@ async def test_late_posts_keep_bit_edges(dut):
     holds = ((random_hold, dict(hold=(1, 4))), (range(6, 10), dict(hold=(2, 2))),
              (range(10, 12), dict(hold=(5, 5))))
     await sync_run(dut, 870, epochs, channels, holds)
-    await run(dut)
-    ok = check_harness(dut, dut._log)
-    records = rec.read_records(RESULT_FILE, epochs, channels)
+    ok, records = await finish_run(dut, epochs, channels)
 
     problems = []
     replaced = [int(dut.replaced_of[ch].value) for ch in range(channels)]
     for ch in range(channels):
         rows = records[:, ch]
         status = status_fields(dut, ch)
-        truth = (ch + 5) % 20
-        if not status["bit_sync"] or status["bit_phase"] != truth:
-            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
-                            f"true {truth}")
+        truth = check_bit_phase(ch, status, problems)
         bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, 20)
         long_rows = np.flatnonzero((rows[:, rec.DUMP] == 1) & (rows[:, rec.LENGTH] == coh_ms))
         off_edge = [k + 1 for k in long_rows if (k + 1 - truth) % 20]
@@ -929,16 +949,14 @@ async def test_long_gap_alias(dut):
     for k in range(4):
         coefs[k] = 0
     await configure(dut, fll_only, ctrl, coefs)
-    await run(dut)
-    ok = check_harness(dut, dut._log)
-    records = rec.read_records(RESULT_FILE, epochs, channels)
+    ok, records = await finish_run(dut, epochs, channels)
 
     problems = []
     crossed = 0
     for ch in range(channels):
         rows = records[:, ch]
         status = status_fields(dut, ch)
-        truth = (ch + 5) % 20
+        truth = sync_bit_phase(ch)
         taken = processed(rows)
         if ch in sync_long:
             skipped = np.flatnonzero(rows[:, rec.SKIPPED] == 1) + 1
@@ -980,9 +998,7 @@ async def test_long_gap_alias(dut):
                                 f"{step:+.3f} Hz")
             continue
 
-        if not status["bit_sync"] or status["bit_phase"] != truth:
-            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
-                            f"true {truth}")
+        check_bit_phase(ch, status, problems)
         found = bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, 10)
         if ch in sync_long and found is not None and dump - before <= 256:
             problems.append(f"ch {ch}: gap of only {dump - before} epochs")
@@ -1012,18 +1028,13 @@ async def test_skip_before_first_long(dut):
              (range(4, 8), dict(hold=(3, 3), gap=GAP_LONG_POST, start=-2, length=2)),
              (range(8, 12), dict(hold=(1, 3), gap=GAP_LONG_POST, start=-1, length=1)))
     await sync_run(dut, 890, epochs, channels, holds)
-    await run(dut)
-    ok = check_harness(dut, dut._log)
-    records = rec.read_records(RESULT_FILE, epochs, channels)
+    ok, records = await finish_run(dut, epochs, channels)
 
     problems = []
     for ch in range(channels):
         rows = records[:, ch]
         status = status_fields(dut, ch)
-        truth = (ch + 5) % 20
-        if not status["bit_sync"] or status["bit_phase"] != truth:
-            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
-                            f"true {truth}")
+        truth = check_bit_phase(ch, status, problems)
         found = bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, 20)
         if found is None:
             continue
@@ -1076,9 +1087,7 @@ async def test_skipped_nh_phase_dump(dut):
              (range(4, 6), dict(gap=GAP_SEC_POST, start=1, length=1)),
              (range(6, 8), dict(hold=(1, 3), gap=GAP_SEC_POST, start=-1, length=3)))
     await sync_run(dut, 895, epochs, channels, holds, sig=lc.SIG_L5, coh_ms=coh_ms)
-    await run(dut)
-    ok = check_harness(dut, dut._log)
-    records = rec.read_records(RESULT_FILE, epochs, channels)
+    ok, records = await finish_run(dut, epochs, channels)
 
     problems = []
     for ch in range(channels):
@@ -1140,19 +1149,14 @@ async def test_first_long_one_epoch(dut):
     lost = dict(gap=GAP_LONG_POST, start=0, length=1, lose=LOSE_FIRST_LONG, odd=True)
     holds = ((range(0, 6), lost), (replaced, dict(lost, replace=True)))
     ctrl, _ = await sync_run(dut, 900, epochs, channels, holds, coh_ms=coh_ms, bn_t=0.04)
-    await run(dut)
-    ok = check_harness(dut, dut._log)
-    records = rec.read_records(RESULT_FILE, epochs, channels)
+    ok, records = await finish_run(dut, epochs, channels)
 
     problems = []
     for ch in range(channels):
         rows = records[:, ch]
         status = status_fields(dut, ch)
-        truth = (ch + 5) % 20
+        truth = check_bit_phase(ch, status, problems)
         lost_at = int(dut.lost_at[ch].value)
-        if not status["bit_sync"] or status["bit_phase"] != truth:
-            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase {status['bit_phase']}, "
-                            f"true {truth}")
         if not lost_at or (ch in replaced and not int(dut.replaced_of[ch].value)):
             problems.append(f"ch {ch}: first long post lost at epoch {lost_at}, "
                             f"{int(dut.replaced_of[ch].value)} posts replaced")
@@ -1284,7 +1288,7 @@ async def handover_seed_lost(dut, seed):
     for ch in range(channels):
         rows = records[:, ch]
         status = status_fields(dut, ch)
-        truth = (ch + 5) % 20
+        truth = sync_bit_phase(ch)
         lost_at = int(dut.lost_at[ch].value)
         if rows[handover - 1, rec.LENGTH] != coh_ms:
             problems.append(f"ch {ch}: length {int(rows[handover - 1, rec.LENGTH])} at the "
@@ -1298,9 +1302,7 @@ async def handover_seed_lost(dut, seed):
             problems.append(f"ch {ch}: length not back to 1 ms after the handover, length "
                             f"code {int(dut.coh_now[ch].value)} in effect")
             continue
-        if not status["bit_sync"] or status["bit_phase"] != truth:
-            problems.append(f"ch {ch}: bit sync {status['bit_sync']} phase "
-                            f"{status['bit_phase']}, true {truth}")
+        check_bit_phase(ch, status, problems)
 
         # from a multiple of 20 epochs, so that the bit edges keep their epochs modulo 20
         base = handover - handover % 20
