@@ -206,7 +206,8 @@ module cph_corr_engine
         s0_visit.sec_phase     = update.sec_phase;
         // a loop post holds the index less the epoch count, and this visit starts an epoch
         if (update.from_loop) begin
-          s0_visit.sec_phase = sec_add(update.sec_phase, sec_add(epoch_mod_q[s0_slot], sec_t'(1)));
+          s0_visit.sec_phase =
+              sec_add(update.sec_phase, sec_add(epoch_mod_q[s0_slot], sec_t'(1)));
         end
       end
     end
@@ -506,9 +507,9 @@ module cph_corr_engine
     end
   end
 
-  `CPH_ASSERT(
-      epoch_mod_count,
-      commit && !epoch_wrapped_q[s6_q.slot] && !(s6_q.epoch_start && s6_epoch == '0) |-> 32'(epoch_mod) == s6_epoch % 32'(SecPeriod))
+  `CPH_ASSERT(epoch_mod_count,
+              commit && !epoch_wrapped_q[s6_q.slot] && !(s6_q.epoch_start && s6_epoch == '0)
+              |-> 32'(epoch_mod) == s6_epoch % 32'(SecPeriod))
 `endif
   `CPH_ASSERT(visit_mode_with_gen,
               commit && s6_q.gen == gen[s6_q.slot] |-> s6_q.loop_mode == loop_mode[s6_q.slot])

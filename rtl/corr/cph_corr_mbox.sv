@@ -256,9 +256,8 @@ module cph_corr_mbox
   `CPH_ASSERT(loop_port_free, loop_take_i |-> !rd_valid_q)
   `CPH_ASSERT(rec_set, wr_valid_i && !wr_claimed |=> rec_q[$past(wr_slot_i)] == $past(wr_rec_i))
   `CPH_ASSERT(loop_set, wr_queued |=> loop_q[$past(wr_slot_i)])
-  `CPH_ASSERT(loop_held,
-              wr_valid_i && !wr_queued && loop_q[wr_slot_i] && !loop_taken |=> loop_q[$past
-              (wr_slot_i)])
+  `CPH_ASSERT(loop_held, wr_valid_i && !wr_queued && loop_q[wr_slot_i] && !loop_taken
+                         |=> loop_q[$past(wr_slot_i)])
   `CPH_ASSERT(loop_event_flag, loop_dump_valid_o |-> loop_q[loop_dump_slot_o])
   `CPH_ASSERT(loop_event_once, wr_valid_i && wr_loop_i && !wr_queued |-> loop_q[wr_slot_i])
   for (genvar s = 0; s < NumSlots; s++) begin : g_row_check

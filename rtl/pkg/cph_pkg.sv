@@ -68,12 +68,14 @@ package cph_pkg;
   function automatic sec_t sec_add(sec_t a, sec_t b);
     logic [SecWidth:0] sum;
     sum = (SecWidth + 1)'(a) + (SecWidth + 1)'(b);
-    return (sum >= (SecWidth + 1)'(SecPeriod)) ? sec_t'(sum - (SecWidth + 1)'(SecPeriod)) : sec_t'(sum);
+    return (sum >= (SecWidth + 1)'(SecPeriod)) ? sec_t'(sum - (SecWidth + 1)'(SecPeriod)) :
+        sec_t'(sum);
   endfunction
 
   // difference a - b modulo 20, each below 20
   function automatic sec_t sec_sub(sec_t a, sec_t b);
-    return (a >= b) ? a - b : sec_t'((SecWidth + 1)'(a) + (SecWidth + 1)'(SecPeriod) - (SecWidth + 1)'(b));
+    return (a >= b) ? a - b :
+        sec_t'((SecWidth + 1)'(a) + (SecWidth + 1)'(SecPeriod) - (SecWidth + 1)'(b));
   endfunction
 
   function automatic logic coh_legal(logic [2:0] code);
