@@ -112,11 +112,12 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 
 ## Release
 
-Release 1.0 is not claimed yet. The block has every feature of the specification, and the reduced
-netlist of this revision passes the gate-level checks. A release also needs a passing layout of every
-unit from one config and SDC and a pass of `make sta-top` on those layouts, which times the paths
-between the units. On this revision every unit but `cph_fe` has a passing layout, so `make sta-top`
-has not run (see known issues).
+Release 1.0 is not claimed yet. The block has every feature of the specification. A release needs a
+passing layout of every unit from one config and SDC, a pass of `make sta-top` on those layouts,
+which times the paths between the units, and a gate-level pass of the reduced netlist. On this
+revision every unit but `cph_corr` has a passing layout. The layout of `cph_corr` failed its final
+power-grid check, so `make sta-top` has not run, and the gate-level run of the netlist is of the
+revision before the mend of R26 (see known issues).
 
 ## Measured results
 
@@ -139,8 +140,8 @@ has not run (see known issues).
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC) | `make pnr` (`pnr-cph_host`) |
 | layout, `cph_loop` at one engine | same | 31,835 cells, 0 unrouted nets, 0 DRC violations, setup slack +503.6 ps (WC) and +845.4 ps (BC), hold slack +59.0 ps (WC) and +23.6 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`), which an earlier revision needed because the block's 2 um left a channel too narrow for the power straps (PDN-0179); detailed routing took 49 minutes at six threads and peaked at 12.9 GB | `make pnr` (`pnr-cph_loop`) |
-| layout, `cph_corr` at one engine | same | 38,735 cells (2,846 of them in its code generator), 0 unrouted nets, 0 DRC violations, setup slack +413.1 ps (WC) and +1,215.2 ps (BC), hold slack +62.5 ps (WC) and +15.2 ps (BC), at 30% utilization with a 4 um macro halo (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`) on the third attempt; at the block's 40% detailed placement found no site for 50 cells between the register-file macros, and at 30% alone two macros left a channel too narrow for the power straps | `make pnr` (`pnr-cph_corr`) |
-| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_fe` has no finished layout of this revision | `make sta-top` |
+| layout, `cph_corr` at one engine | same | failed on this revision: detailed routing ended with 0 violations (31 minutes at six threads, 17.0 GB), but the final report's power-grid check found 565 cells in a pocket about 3 by 20 um (x 125.8 to 129.1 um, y 150.9 to 170.9 um of a 174.6 um die) without a connection to VDD (PSM-0069), at 30% utilization with a 4 um macro halo (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`); no timing figure of the run is a result | `make pnr` (`pnr-cph_corr`) |
+| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr` has no passing layout of this revision | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (3,441 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (902 s), on the reduced netlist (162,796 cells) of the revision before the mend of R26; the RTL form of this revision with unwritten words unknown passes (95 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.5% of lines and 98.7% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
@@ -157,6 +158,10 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 | 44 | 1.354 / 1.414 | 0.00532 / 0.00464 | 1.415 / 1.400 | 0.00448 / 0.00464 |
 | 47 | 0.973 / 0.996 | 0.00302 / 0.00322 | 1.006 / 0.991 | 0.00308 / 0.00322 |
 | 50 | 0.693 / 0.703 | 0.00232 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
+
+The layouts of `cph_code`, `cph_fe` and `cph_meas` ran from the commit before the mend of R26. Their
+elaborated RTL is the same as this revision's (yosys `read_slang`, compared without source
+attributes), and so is that of `cph_loop` and `cph_corr` between their layout runs and this revision.
 
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
@@ -236,7 +241,8 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `make sta-top` has not run | it needs a passing layout of every unit of this revision; its mechanics were checked only on the synthesized unit netlists with ideal clocks, where the unbuffered reset and enable nets give large negative setup slack, so no figure of that run is a result |
+| `cph_corr` has no passing layout of this revision | the mend of R26 added the alignment fields and two 5-bit counters per slot to the engine. The first layout of this revision routed without a violation but failed the power-grid check of the final report (PSM-0069): 565 cells in a strip about 3 um wide and 20 um tall near the top of the core (x 125.8 to 129.1 um, y 150.9 to 170.9 um) have no VDD connection. The layout of the revision before the mend passed with the same settings after a wider macro halo mended a strap channel, so the next attempt starts from the halo |
+| `make sta-top` has not run | it needs a passing layout of every unit of this revision in one build tree; its mechanics were checked only on the synthesized unit netlists with ideal clocks, where the unbuffered reset and enable nets give large negative setup slack, so no figure of that run is a result |
 | `make synth` and `make gate` are of the revision before the mend of R26 | the mend changed `cph_corr` and `cph_loop`. Both have passing layouts of this revision and `make gate-rtl` passes on it, but the full-size synthesis and the gate-level run of the reduced netlist (about an hour in Icarus) did not run on it, because the layouts of this revision held the machine's memory |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
