@@ -328,9 +328,10 @@ Updates
 STEER posts an update into the channel's pending register: carrier FCW, code FCW, a signed slew in
 whole chips with a 32-bit fraction, and optionally a new coherent length and a new secondary index.
 The loops post updates the same way, except that they give the secondary index less the epoch count,
-modulo 20. Applied at an epoch sample whose epoch count is *n*, such a post loads the index
-(*n* + offset) mod 20, so it puts the index where it was meant at whichever dump epoch it lands. An
-update is applied only at a dump epoch sample.
+modulo 20. Applied at an epoch sample whose epoch count modulo 20 is *m*, such a post loads the index
+(*m* + offset) mod 20, so it puts the index where it was meant at whichever dump epoch it lands. The
+count modulo 20 runs on across the wrap of the 32-bit epoch count (see The mailbox). An update is
+applied only at a dump epoch sample.
 
 The first stage of every visit samples the pending register. If the visit's sample is a dump epoch
 sample and an update is pending, the update is applied at that sample and the pending register is
