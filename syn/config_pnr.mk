@@ -18,9 +18,11 @@ CPH_PNR_UTIL_cph_acq = 25
 # register-file macros
 CPH_PNR_UTIL_cph_corr = 30
 # With the block's halo the loop's and the correlator's macros were placed less than 2 um apart
-# beyond their halos, a channel too narrow for the power straps, so they get a wider halo.
+# beyond their halos, a channel too narrow for the power straps, so they get a wider halo. At 4 um
+# two correlator macros sat 8 um apart, and the 4 um of rows between their row halos held no VDD
+# strap of the 5.4 um pitch, so the correlator takes 4.5 um.
 CPH_PNR_HALO_cph_loop = 4 4
-CPH_PNR_HALO_cph_corr = 4 4
+CPH_PNR_HALO_cph_corr = 4.5 4.5
 # The write data of the snapshot macros lost 45 ps of hold slack from global to detailed
 # route against the block's 30 ps margin, so the acquisition unit repairs hold with a larger one.
 CPH_PNR_HOLD_MARGIN_cph_acq = 50
