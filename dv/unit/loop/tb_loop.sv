@@ -64,13 +64,17 @@ module tb_loop;
   int gap_from[NumChannels];
   int gap_len[NumChannels];
   int gap_step_milli[NumChannels];
-  // A lost post is the seed post (1) or the first post of the long length (2) from epoch lose_from
-  // on. It is dropped, or replaced by the channel's next post. With lose_odd set, posts of the long
-  // length stay lost until one would land at an odd secondary index.
+  // A lost post is the seed post (1), the first post of the long length (2) or any post with a
+  // chance of lose_permille in 1,000 (3) from epoch lose_from on. It is dropped, or replaced by the
+  // channel's next post. With lose_odd set, posts of the long length stay lost until one would land
+  // at an odd secondary index.
   int lose_kind[NumChannels];
   int lose_from[NumChannels];
   int lose_replace[NumChannels];
   int lose_odd[NumChannels];
+  int lose_permille[NumChannels];
+  // dumps hidden from the loops at random, skip_permille in 1,000
+  int skip_permille[NumChannels];
   logic py_cfg_valid;
   chan_t py_cfg_chan;
   loop_cfg_t py_cfg;
@@ -312,10 +316,16 @@ module tb_loop;
   logic [NumChannels-1:0] lost_waiting;
   logic [NumChannels-1:0] lose_done;
   int unsigned hold_state;
+  int unsigned chance_state;
 
   function automatic int hold_draw(int ch);
     hold_state = hold_state * 32'd1664525 + 32'd1013904223;
     return hold_min[ch] + int'({16'd0, hold_state[31:16]}) % (hold_max[ch] - hold_min[ch] + 1);
+  endfunction
+
+  function automatic logic chance(int permille);
+    chance_state = chance_state * 32'd1664525 + 32'd1013904223;
+    return int'({16'd0, chance_state[31:16]}) % 1000 < permille;
   endfunction
 
   // the correlator's rules for a loop post written to the pending register
@@ -336,6 +346,7 @@ module tb_loop;
 
   function automatic logic losing(int ch, loop_post_t p, int due);
     int index;
+    if (lose_kind[ch] == 3) return epoch_now >= lose_from[ch] && chance(lose_permille[ch]);
     if (lose_kind[ch] == 0 || lose_done[ch] || epoch_now < lose_from[ch]) return 1'b0;
     if (lose_kind[ch] == 1) return seeding[ch] && lost_count[ch] == 0;
     if (!p.coh_valid || p.coh == Coh1) return 1'b0;
@@ -626,6 +637,7 @@ module tb_loop;
   task automatic run();
     logic [31:0] used_carr, used_code;
     logic applied, from_loop;
+    logic skip_drawn;
     int expected;
     int length;
     int index;
@@ -658,6 +670,7 @@ module tb_loop;
     rate_true = real'(dopp_rate_mhz) / 1000.0;
     random_state = data_seed;
     hold_state = data_seed ^ 32'h5BD1E995;
+    chance_state = data_seed ^ 32'h2545F491;
     if (record_on != 0) begin
       if (!$value$plusargs("result_file=%s", path)) $fatal(1, "no +result_file");
       result_fd = $fopen(path, "w");
@@ -735,9 +748,11 @@ module tb_loop;
 
         // A skipped dump raises no event and is overwritten by the next one before the loop takes
         // it, as in a mailbox whose channel still waits for the loops.
+        skip_drawn = skip_permille[ch] > 0 && loop_mode[ch] && dumped[ch] &&
+            chance(skip_permille[ch]);
         skip_now[ch] = loop_mode[ch] && dumped[ch] && !dut.seed_q[ch] &&
             ((skip_period > 0 && (k + 3 * ch) % skip_period == 0 && (skip_long == 0 || length > 1)) ||
-             in_gap(ch, k));
+             in_gap(ch, k) || skip_drawn);
         if (skip_now[ch]) skipped++;
         applied_coh = -1;
         applied_sec = -1;

@@ -1,5 +1,6 @@
 import math
 import os
+import random
 
 import cocotb
 import numpy as np
@@ -73,7 +74,10 @@ def theory_dll(cn0, bn=DLL_BN, spacing=1.0, period=1e-3):
 
 
 def status_fields(dut, ch):
-    word = (int(dut.status.value) >> (32 * ch)) & 0xFFFFFFFF
+    return decode_status((int(dut.status.value) >> (32 * ch)) & 0xFFFFFFFF)
+
+
+def decode_status(word):
     return {
         "cn0": (word & 0xFFFF) / 256.0,
         "phase_lock": (word >> 16) & 1,
@@ -118,19 +122,22 @@ def settings(dut, data_seed, **kw):
 
 # per-channel post holds (epochs), gap windows of dumps hidden from the loops and lost posts
 GAP_NONE, GAP_EPOCH, GAP_LONG_POST, GAP_SEC_POST = range(4)
-LOSE_NONE, LOSE_SEED, LOSE_FIRST_LONG = range(3)
+LOSE_NONE, LOSE_SEED, LOSE_FIRST_LONG, LOSE_RANDOM = range(4)
 
 
 def per_channel(dut, channels=range(NUM_CH), hold=(0, 0), gap=GAP_NONE, start=0, length=0, step=0.0,
-                lose=LOSE_NONE, lose_from=0, replace=False, odd=False):
+                lose=LOSE_NONE, lose_from=0, replace=False, odd=False, lose_rate=0.0,
+                skip_rate=0.0):
     """Posts of the channels wait hold[0] to hold[1] epochs before they become pending. Their
     dumps are hidden from the loops for `length` epochs from `start`, counted from epoch 0
     (GAP_EPOCH) or from the epoch at which the first post of the long length (GAP_LONG_POST) or
     of a secondary phase (GAP_SEC_POST) becomes pending. `step` cycles are added to the true
-    carrier phase at the first epoch of the window. The seed post (LOSE_SEED) or the first post
-    of the long length (LOSE_FIRST_LONG) from epoch `lose_from` on is lost, dropped or replaced
-    by the channel's next post, and with `odd` the posts of the long length stay lost until one
-    would land at an odd secondary index. A lost post does not start a gap window."""
+    carrier phase at the first epoch of the window. The seed post (LOSE_SEED), the first post
+    of the long length (LOSE_FIRST_LONG) or any post with a chance of `lose_rate` (LOSE_RANDOM)
+    from epoch `lose_from` on is lost, dropped or replaced by the channel's next post, and with
+    `odd` the posts of the long length stay lost until one would land at an odd secondary index.
+    A lost post does not start a gap window. Each dump after the seed is also hidden with a
+    chance of `skip_rate`."""
     for ch in channels:
         dut.hold_min[ch].value = hold[0]
         dut.hold_max[ch].value = hold[1]
@@ -142,6 +149,8 @@ def per_channel(dut, channels=range(NUM_CH), hold=(0, 0), gap=GAP_NONE, start=0,
         dut.lose_from[ch].value = lose_from
         dut.lose_replace[ch].value = int(replace)
         dut.lose_odd[ch].value = int(odd)
+        dut.lose_permille[ch].value = round(lose_rate * 1000)
+        dut.skip_permille[ch].value = round(skip_rate * 1000)
 
 
 async def load_noise(dut):
@@ -1322,6 +1331,256 @@ async def test_length_post_lost(dut):
     problems += await unsynced_seed_lost(dut, lc.SIG_CA, 20, 910)
     problems += await unsynced_seed_lost(dut, lc.SIG_L5, 10, 920)
     problems += await handover_seed_lost(dut, 930)
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems
+
+
+# Constrained-random runs. Each channel draws its post holds, lost posts, hidden dumps and one gap
+# window from the run's seed, and the checks hold at every dump.
+RANDOM_CN0 = 40
+RANDOM_HOLDS = ((0, 0), (0, 2), (1, 3), (0, 4))
+RANDOM_SKIPS = (0.0, 0.02, 0.05, 0.1)
+RANDOM_LOSSES = (0.03, 0.1)
+RANDOM_GAPS = (30, 120, 257, 300)
+# The carrier stays on the last post through a gap, off by the proportional term of its PLL error,
+# which is larger at the shorter lengths. Gaps at the long length are kept short enough that this
+# drifts well within a quarter cycle.
+RANDOM_LONG_GAPS = {2: 40, 5: 80, 10: 160, 20: 300}
+RANDOM_BLOCK_SHIFT = 4
+# cases counted over a run, of which the first three must occur
+RANDOM_CASES = ("1 ms dump after a hidden one", "landing hidden", "first long dump hidden",
+                "first long dump of one epoch", "C/N0 blocks")
+
+
+def draw_channel(rng, ch, costas, coh_ms):
+    """Settings of one channel. Every third channel hides 1 ms dumps around the landing of the
+    long length, and the others a stretch at the long length, a stretch of 30 to 300 epochs from
+    an epoch between 100 and 400 (C/A) or dumps around the landing of the NH20 phase (L5)."""
+    kw = dict(hold=rng.choice(RANDOM_HOLDS), skip_rate=rng.choice(RANDOM_SKIPS))
+    if rng.random() < 0.6:
+        kw.update(lose=LOSE_RANDOM, lose_rate=rng.choice(RANDOM_LOSSES), replace=rng.random() < 0.5)
+    if ch % 3 == 0:
+        kw.update(gap=GAP_LONG_POST, start=rng.randint(-3, 1), length=rng.randint(1, 4))
+    elif ch % 3 == 1 and costas:
+        kw.update(gap=GAP_EPOCH, start=rng.randint(100, 400), length=rng.choice(RANDOM_GAPS))
+    elif ch % 3 == 2 and not costas:
+        kw.update(gap=GAP_SEC_POST, start=rng.randint(-2, 1), length=rng.randint(1, 3))
+    else:
+        kw.update(gap=GAP_LONG_POST, start=rng.randint(20, 200),
+                  length=rng.randint(2 * coh_ms, RANDOM_LONG_GAPS[coh_ms]))
+    return kw
+
+
+def dump_spans(rows):
+    """Epoch counts of the dumps and the epochs of the interval that each closes, hidden dumps
+    included, as the alignment reports them."""
+    dumps = np.flatnonzero(rows[:, rec.DUMP] == 1) + 1
+    return dumps, np.diff(np.concatenate(([0], dumps)))
+
+
+def status_after(rows, epoch, final):
+    """Status after the dumps of an epoch, read at the next epoch or at the end of the run."""
+    return decode_status(int(rows[epoch, rec.STATUS])) if epoch < len(rows) else final
+
+
+def previous_of(taken, epoch):
+    return taken[taken < epoch][-1]
+
+
+def taken_prompts(rows, epochs, ctrl, costas):
+    """Scaled and, for L5, turned prompt sums of the dumps of the given epochs."""
+    shift = (ctrl >> 8) & 0xF
+    i = rows[epochs - 1, rec.PROMPT_I].astype(np.int64)
+    q = rows[epochs - 1, rec.PROMPT_Q].astype(np.int64)
+    if not costas:
+        i, q = q, -i
+    return np.clip(i >> shift, -32767, 32767) + 1j * np.clip(q >> shift, -32767, 32767)
+
+
+def random_channel(dut, ch, rows, coh_ms, ctrl, costas, cases, problems):
+    """Alignment, length, rescale and C/N0 checks of one channel over every dump."""
+    code = lc.COH_CODES[coh_ms]
+    status = status_fields(dut, ch)
+    epochs = len(rows)
+    dumps, spans = dump_spans(rows)
+    hidden = rows[dumps - 1, rec.SKIPPED] == 1
+    taken, taken_spans = dumps[~hidden], spans[~hidden]
+
+    # secondary index of the signal at each epoch
+    if costas:
+        truth = check_bit_phase(ch, status, problems)
+        true_index = (np.arange(1, epochs + 1) - truth) % 20
+    else:
+        truth = None
+        true_index = rows[:, rec.TRUE_INDEX].astype(int)
+        if not status["sec_sync"]:
+            problems.append(f"ch {ch}: no NH20 sync")
+
+    # every landing of a phase gives the true index, which holds from the first landing on
+    landed = np.flatnonzero(rows[:, rec.APPLIED_SEC] >= 0) + 1
+    if not landed.size:
+        problems.append(f"ch {ch}: no secondary phase landed, status {status['raw']:#x}")
+        return
+    wrong = [k for k in landed if rows[k - 1, rec.APPLIED_SEC] != true_index[k - 1]]
+    if wrong:
+        problems.append(f"ch {ch}: phase landings at epochs {wrong[:6]} off the signal")
+    drift = np.flatnonzero(rows[landed[0]:, rec.INDEX] != true_index[landed[0]:]) + landed[0] + 1
+    if drift.size:
+        problems.append(f"ch {ch}: index off the signal from epoch {drift[0]} after the landing at "
+                        f"epoch {landed[0]}")
+
+    # sync status after every dump that follows the first landing
+    for k in taken[taken > landed[0]]:
+        after = status_after(rows, k, status)
+        if costas and (not after["bit_sync"] or after["bit_phase"] != truth
+                       or (k - rows[k - 1, rec.INDEX]) % 20 != after["bit_phase"]):
+            problems.append(f"ch {ch}: dump of epoch {k} at index {int(rows[k - 1, rec.INDEX])}, "
+                            f"bit sync {after['bit_sync']} phase {after['bit_phase']}, "
+                            f"true {truth}")
+            break
+        if not costas and not after["sec_sync"]:
+            problems.append(f"ch {ch}: sec_sync clear after the dump of epoch {k}")
+            break
+
+    # the long length lands once and every later dump is at that length
+    found = long_length_change(ch, rows, code, status, problems)
+    if found is None:
+        return
+    change, _, after_rows = found
+    landing = change + 1
+    epochs_after = after_rows + 1
+    again = np.flatnonzero((rows[landing:, rec.APPLIED_COH] >= 0)
+                           & (rows[landing:, rec.APPLIED_COH] != code))
+    if again.size:
+        problems.append(f"ch {ch}: length code {int(rows[landing + again[0], rec.APPLIED_COH])} "
+                        f"landed at epoch {landing + again[0] + 1} after the long length")
+    if (np.any(rows[after_rows, rec.LENGTH] != coh_ms) or np.any(true_index[after_rows] % coh_ms)
+            or np.any(np.diff(epochs_after) != coh_ms)):
+        lengths = sorted(set(rows[after_rows, rec.LENGTH]))
+        problems.append(f"ch {ch}: dumps after the landing at epoch {landing} at "
+                        f"{epochs_after[:6]}..., lengths {lengths}")
+    if len(after_rows) < 10:
+        problems.append(f"ch {ch}: only {len(after_rows)} dumps at {coh_ms} ms")
+    in_effect, posted = int(dut.coh_now[ch].value), int(dut.coh_posted[ch].value)
+    if in_effect != code or posted != code:
+        problems.append(f"ch {ch}: length code {in_effect} in effect, {posted} posted")
+    long_dump_errors(ch, rows, change, epochs_after, status, problems)
+
+    # The amplitude is rescaled at the first dump taken at the long length that spans more than
+    # one epoch, and at no other dump.
+    firsts = taken[(rows[taken - 1, rec.LENGTH] == coh_ms) & (taken_spans > 1)]
+    if not firsts.size:
+        problems.append(f"ch {ch}: no dump of more than one epoch taken at {coh_ms} ms")
+        return
+    first = firsts[0]
+    latest = max(high for _, high in RANDOM_HOLDS) + 1
+    for k, previous in zip(taken[1:], taken[:-1]):
+        if k >= epochs:
+            break
+        amp = state_around(rows, k, rec.AMP)
+        ratio = amp[1] / max(amp[0], 1)
+        if k == first and ratio < (1 + coh_ms) / 2:
+            problems.append(f"ch {ch}: amplitude {amp[0]} to {amp[1]} at the first long dump, "
+                            f"epoch {k}")
+        if k != first and ratio > 1.5:
+            problems.append(f"ch {ch}: amplitude {amp[0]} to {amp[1]} at the dump of epoch {k} "
+                            f"(length {int(rows[k - 1, rec.LENGTH])}, {k - previous} epochs after "
+                            f"the dump before, first long dump at epoch {first})")
+
+        # 1 ms dumps taken after a hidden one while the post of the long length may be held
+        if landing - latest <= k <= first and rows[k - 1, rec.LENGTH] == 1 and k - previous > 1:
+            cases["1 ms dump after a hidden one"] += 1
+    cases["landing hidden"] += int(rows[landing - 1, rec.SKIPPED] == 1)
+    cases["first long dump hidden"] += int(first != epochs_after[0]
+                                           and rows[epochs_after[0] - 1, rec.SKIPPED] == 1)
+    cases["first long dump of one epoch"] += int(epochs_after[0] - landing == 1
+                                                 and rows[epochs_after[0] - 1, rec.SKIPPED] == 0)
+
+    # complete C/N0 blocks at the long length, from the first long dump on
+    block = 1 << RANDOM_BLOCK_SHIFT
+    members = taken[(taken >= first) & (taken_spans == coh_ms)]
+    members = members[members < epochs]
+    prompts = taken_prompts(rows, members, ctrl, costas)
+    blocks = 0
+    off_model = []
+    for start in range(0, len(members) - block + 1, block):
+        last = members[start + block - 1]
+        model = lm.cn0_estimate(prompts[start:start + block], coh_ms * 1e-3)
+        reported = status_after(rows, last, status)["cn0"]
+        blocks += 1
+        if abs(reported - model) > CN0_MODEL_LIMIT:
+            off_model.append((last, reported, model))
+    if not blocks:
+        problems.append(f"ch {ch}: no complete C/N0 block at {coh_ms} ms")
+    if off_model:
+        last, reported, model = off_model[0]
+        span = taken_spans[taken == first][0]
+        problems.append(f"ch {ch}: {len(off_model)} of {blocks} C/N0 blocks off the model of the "
+                        f"dumps that span {coh_ms} epochs from the first long dump at epoch "
+                        f"{first} ({span} epochs, {first - previous_of(taken, first)} after the "
+                        f"dump taken before), the first ending at epoch {last}: {reported:.2f} "
+                        f"dB-Hz, model {model:.2f}")
+    cases["C/N0 blocks"] += blocks
+
+
+async def random_run(dut, seed, sig, groups, epochs):
+    """One run of the channels of `groups`, pairs of a long length and its channels, each with its
+    own settings drawn from the seed. Returns the problems and the counts of the cases met."""
+    rng = random.Random(seed)
+    costas = sig == lc.SIG_CA
+    channels = sum(len(group) for _, group in groups)
+    await reset(dut)
+    write_noise(seed, epochs, channels=channels, groups=1 if costas else 2)
+    settings(dut, seed, epochs=epochs, channels=channels, sig_mode=sig,
+             amplitude_milli=int(amplitude(RANDOM_CN0) * 1000), data_on=int(costas),
+             l5_data_on=int(not costas), nh_on=int(not costas), bit_base=SYNC_BIT_BASE, nh_base=7,
+             record_on=1)
+    for coh_ms, group in groups:
+        for ch in group:
+            per_channel(dut, [ch], **draw_channel(rng, ch, costas, coh_ms))
+    await load_noise(dut)
+
+    # PLL at Bn T 0.1 up to 10 Hz
+    ctrls = {}
+    for coh_ms, group in groups:
+        pll_bn = min(10.0, 0.1 / (coh_ms * 1e-3))
+        ctrl, _ = await loops_on(dut, sig, channels=group, pll_bn=pll_bn, fll_bn=pll_bn / 2,
+                                 dll_bn=pll_bn / 4, coh_ms=coh_ms, sync=True,
+                                 block_shift=RANDOM_BLOCK_SHIFT)
+        ctrls.update({ch: (coh_ms, ctrl) for ch in group})
+    ok, records = await finish_run(dut, epochs, channels)
+
+    problems = [] if ok else ["harness"]
+    cases = dict.fromkeys(RANDOM_CASES, 0)
+    for ch in range(channels):
+        coh_ms, ctrl = ctrls[ch]
+        random_channel(dut, ch, records[:, ch], coh_ms, ctrl, costas, cases, problems)
+    hidden = int(dut.skipped.value)
+    lost = sum(int(dut.lost_count[ch].value) for ch in range(channels))
+    replaced = sum(int(dut.replaced_of[ch].value) for ch in range(channels))
+    name = "C/A" if costas else "L5"
+    dut._log.info(f"{name}, seed {seed}: {hidden} dumps hidden, {lost} posts lost, {replaced} "
+                  f"replaced before they landed, cases {cases}")
+    for case in RANDOM_CASES[:3]:
+        if not cases[case]:
+            problems.append(f"no case of {case}")
+    return [f"{name} seed {seed}, {problem}" for problem in problems]
+
+
+@cocotb.test()
+async def test_random_skips_keep_alignment(dut):
+    """Random hidden dumps, late and lost posts and gaps on C/A channels at 2 to 20 ms and L5
+    channels at 10 and 20 ms: the dumps stay on the bit edges and the NH20 code, and the long
+    length lands once, with the rescale at the first dump taken at that length and C/N0 blocks of
+    the dumps that span it."""
+    ca_groups = ((20, range(0, 6)), (10, range(6, 12)), (5, range(12, 18)), (2, range(18, 24)))
+    l5_groups = ((10, range(0, 6)), (20, range(6, 12)))
+    problems = []
+    for seed in (940, 941):
+        problems += await random_run(dut, seed, lc.SIG_CA, ca_groups, 2000)
+    for seed in (950, 951):
+        problems += await random_run(dut, seed, lc.SIG_L5, l5_groups, 2600)
     for problem in problems:
         dut._log.error(problem)
     assert not problems
