@@ -561,9 +561,9 @@ offset at the epoch where the post is applied. It can hold the posts of chosen c
 or random number of epochs before they become pending, so that a post lands late or is replaced
 before it lands. It can also hide a channel's dumps from the loops for a window of epochs, counted
 from the start of the run or from the epoch at which the channel's first post of the long length or
-of a secondary phase becomes pending. Finally it can lose the seed post or the first post of the
-long length, which is then dropped or replaced by the channel's next post. Six tests use these
-settings.
+of a secondary phase becomes pending. Finally it can lose the seed post, the first post of the
+long length or any post at a set rate, which is then dropped or replaced by the channel's next
+post, and it can hide any dump after the seed at a set rate. Seven tests use these settings.
 
 .. list-table::
    :header-rows: 1
@@ -605,6 +605,28 @@ settings.
        off and on at epoch 1,415) and lose their seed post in the same ways. Their length must go
        back to 1 ms, and they must reach the true ``bit_phase`` and 20 ms again with the dumps on
        the bit edges
+   * - ``test_random_skips_keep_alignment``
+     - two runs of 24 C/A channels (six each at 20, 10, 5 and 2 ms, 2,000 epochs) and two of 12
+       L5 channels (six each at 10 and 20 ms, 2,600 epochs) at 40 dB-Hz. Each channel draws from
+       the run's seed a post hold of up to 4 epochs, up to 10% of its dumps hidden, up to 10% of
+       its posts lost and one gap window: 1 to 4 dumps around the landing of the long length, 30
+       to 300 epochs at 1 ms (C/A), 1 to 3 dumps around the landing of the NH20 phase (L5), or a
+       stretch at the long length of at most 40, 80, 160 or 300 epochs at 2, 5, 10 or 20 ms.
+       Every phase landing must give the true index, which must hold from the first landing on.
+       After every later dump, C/A must report bit sync with the true ``bit_phase``, equal to the
+       dump's epoch count modulo 20 less its index, and L5 ``sec_sync``. The long length must
+       land once, with every later dump at that length on the bit edges or the NH20 period, lock
+       and no slip. The amplitude must be rescaled at the first dump taken at the long length
+       that spans more than one epoch and at no other dump, and every C/N0 block of the dumps
+       taken from there that span the long length must read within 0.1 dB of the estimator's
+       model on the same sums
+
+On this revision ``test_random_skips_keep_alignment`` fails its C/N0 check on 10 of its 72
+channels, and every other check passes. Each of the 10 has a hidden dump before its first dump
+taken at the long length. The loops counted that first dump into the C/N0 block exactly when it
+came L epochs after the dump taken before it, whatever its interval spanned. A first dump of 9
+epochs therefore entered a block at 10 ms, and a first dump of L epochs that came more than L
+epochs after the dump taken before it was left out.
 
 .. list-table:: C/A, Costas on the data prompt
    :header-rows: 1
