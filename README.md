@@ -144,7 +144,7 @@ revision before the mend of R26 (see known issues).
 | joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr` has no passing layout of this revision | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (3,441 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (902 s), on the reduced netlist (162,796 cells) of the revision before the mend of R26; the RTL form of this revision with unwritten words unknown passes (95 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.5% of lines and 98.7% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
-| planted faults, engine | 30, at most two waived | 27 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
+| planted faults, engine | 30 drawn and 6 placed in the correlator's alignment logic, at most two waived | 33 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 431 s inside the CI run | `make mutants` |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
@@ -248,7 +248,7 @@ RTL runs in parallel).
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
-| Three planted faults are waived, one of the engine's 30 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
+| Three planted faults are waived, one of the engine's 36 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
 | L5 NH20 sync needs a run of 20 dumps one epoch apart | a dump that the loops skip restarts the NH20 window, so an L5 channel with `ctrl[4]` whose dumps the loops skip more often than about once in 21 epochs does not reach NH20 sync (a review bench skipping one dump in 7 saw no sync in 3,700 epochs, one in 23 synced every channel). Skips at that rate need a sustained overload of the loops, which comes only from many loop channels with codes far shorter than 1 ms |
 | Anti-jam model: at J/N 20 dB the zero of one CW at reset does not converge within 1e-3 (`dv/aj/model` test_cw_zero_converges_at_reset, 2 cases at 0.5 and -18 MHz, expected failures) | the gradient noise of `mu_shift` 10 moves the zero up to 5.1e-3 from the tone, though the output stays within 0.5 dB of the noise |
 | Anti-jam model: every section's zero passes the bound of the reset values while it acquires a CW (`dv/aj/model` test_zero_stays_inside_bound_at_reset, 6 cases of J/N 20, 35 and 50 dB at 0.5 and -18 MHz, expected failures) | each section overshoots to \|z0\| = 1.04 to 1.06 while it acquires the tone, and sections 1 and 2 rest at 1.02 to 1.03 on the output of section 0, past the pole's limit that the specification says the bound keeps |
