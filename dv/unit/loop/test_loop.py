@@ -1336,6 +1336,144 @@ async def test_length_post_lost(dut):
     assert not problems
 
 
+# Handover again at the long length. A channel without ctrl[4] is seeded from a dump that already
+# spans 20 ms, so its smoothed amplitude, prompt power and noise already hold 20 ms values.
+REHANDOVER_SEED = 960
+REHANDOVER_EPOCHS = 3000
+REHANDOVER_CHANNELS = 8
+REHANDOVER_COH_MS = 20
+# limits of the run handed over again, against the control run on the same noise without it
+AMP_FACTOR = 1.5
+CN0_FROM_CONTROL = 1.5
+PHASE_FACTOR = 1.5
+# mean C/N0 of the control run against the truth
+CONTROL_CN0_LIMIT = 1.5
+
+
+def rehandover_figures(dut, rows, ch, handover):
+    """Figures of one channel around the handover epoch: the amplitude after the last dump taken
+    before it, the amplitudes after the dumps taken after it, the C/N0 reported by the blocks that
+    end after it, and the phase rms (degrees, about the mean) and slips of the dumps after it."""
+    status = status_fields(dut, ch)
+
+    # the state after the dump of epoch k is recorded with epoch k + 1
+    taken = processed(rows)
+    taken = taken[taken < len(rows)]
+    before = rows[taken[taken < handover][-1], rec.AMP]
+    after = rows[taken[taken > handover], rec.AMP]
+
+    # a block report is a change of the status C/N0 to a value other than zero
+    cn0 = np.append((rows[handover:, rec.STATUS].astype(np.int64) & 0xFFFF) / 256.0, status["cn0"])
+    changed = np.flatnonzero(np.diff(cn0)) + 1
+    reports = [value for value in cn0[changed] if value > 0]
+
+    dumps = np.flatnonzero(rows[:, rec.DUMP] == 1) + 1
+    ends = dumps[np.searchsorted(dumps, handover, side="right") - 1:]
+    phase = rec.interval_means(rows[:, rec.PHASE], ends)
+    rms = float(np.sqrt(np.mean((phase - phase.mean()) ** 2))) * 360.0
+    return dict(before=before, low=after.min() / before, high=after.max() / before,
+                reports=reports, rms=rms, dumps=len(phase), slips=rec.slips(phase),
+                lock=status["phase_lock"])
+
+
+async def rehandover_run(dut, again):
+    """Eight C/A channels without ctrl[4] at 20 ms and 45 dB-Hz, with LOOPS off and on at the
+    handover epoch when `again` is set. Returns the harness result, the figures of each channel and
+    the loop words."""
+    channels = REHANDOVER_CHANNELS
+    period = REHANDOVER_COH_MS * 1e-3
+    await reset(dut)
+    write_noise(REHANDOVER_SEED, REHANDOVER_EPOCHS, channels=channels)
+    settings(dut, REHANDOVER_SEED, epochs=REHANDOVER_EPOCHS, channels=channels, sig_mode=lc.SIG_CA,
+             amplitude_milli=int(amplitude(SEED_LOST_CN0) * 1000), record_on=1)
+    await load_noise(dut)
+    words = await loops_on(dut, lc.SIG_CA, channels=range(channels), pll_bn=0.2 / period,
+                           fll_bn=0.1 / period, dll_bn=0.05 / period, coh_ms=REHANDOVER_COH_MS,
+                           block_shift=5)
+
+    # The epoch count holds the end of the run before until this run starts, so the handover waits
+    # for it to start again.
+    async def handover():
+        while int(dut.epoch_now.value) >= HANDOVER_EPOCH:
+            await FallingEdge(dut.clk)
+        await loops_off_on(dut, HANDOVER_EPOCH, range(channels), *words)
+
+    if again:
+        cocotb.start_soon(handover())
+    ok, records = await finish_run(dut, REHANDOVER_EPOCHS, channels)
+    figures = [rehandover_figures(dut, records[:, ch], ch, HANDOVER_EPOCH) for ch in range(channels)]
+    name = "handover" if again else "control"
+    for ch, f in enumerate(figures):
+        reports = ", ".join(f"{value:.2f}" for value in f["reports"])
+        dut._log.info(f"{name} ch {ch}: A {f['before'] / 256:.0f} before, {f['low']:.3f} to "
+                      f"{f['high']:.3f} of it after, C/N0 blocks {reports} dB-Hz, phase rms "
+                      f"{f['rms']:.2f} deg over {f['dumps']} dumps, {f['slips']} slips, "
+                      f"phase lock {f['lock']}")
+    return ok, figures, words
+
+
+# Known failure: the first long dump after the seed rescales A, B, P and N although the seed dump
+# already spanned the long length (see the README's known issues).
+@cocotb.test(expect_fail=True)
+async def test_rehandover_at_long_length(dut):
+    """C/A channels without ctrl[4] handed over again (LOOPS off and on) while they dump at 20 ms
+    keep their amplitude, C/N0 and phase jitter, against a control run without the handover."""
+    log = dut._log
+    handover = HANDOVER_EPOCH
+
+    def mean_cn0(figures):
+        return float(np.mean([value for f in figures for value in f["reports"]]))
+
+    # control run without the handover
+    ok, control, words = await rehandover_run(dut, False)
+    control_cn0 = mean_cn0(control)
+    gains = lc.word_gains(*words, REHANDOVER_COH_MS)
+    response = lc.loop_response(lc.pll_filter(*gains["pll"]), 4000)
+    period = REHANDOVER_COH_MS * 1e-3
+    theory = theory_pll(SEED_LOST_CN0, True, 0.2 / period, period) * math.sqrt(
+        rec.mean_removed_fraction(response, control[0]["dumps"]))
+    rms = [f["rms"] for f in control]
+    log.info(f"control: mean C/N0 after epoch {handover} {control_cn0:.2f} dB-Hz (truth "
+             f"{SEED_LOST_CN0}), phase rms {min(rms):.2f} to {max(rms):.2f} deg (theory about the "
+             f"mean {theory:.2f} deg)")
+    faults = [] if ok else ["harness"]
+    for ch, f in enumerate(control):
+        if f["low"] < 1 / AMP_FACTOR or f["high"] > AMP_FACTOR or f["slips"] or not f["lock"]:
+            faults.append(f"ch {ch}: A {f['low']:.3f} to {f['high']:.3f} of its value before "
+                          f"epoch {handover}, {f['slips']} slips, phase lock {f['lock']}")
+    if not abs(control_cn0 - SEED_LOST_CN0) <= CONTROL_CN0_LIMIT:
+        faults.append(f"mean C/N0 {control_cn0:.2f} dB-Hz")
+    # A failing control raises an error rather than an assertion, so that expect_fail does not
+    # count it as the known failure.
+    if faults:
+        raise RuntimeError("control run: " + "; ".join(faults))
+
+    # LOOPS off and on at the handover epoch, on the same noise
+    ok, again, _ = await rehandover_run(dut, True)
+    if not ok:
+        raise RuntimeError("harness of the run handed over again")
+    phase_limit = PHASE_FACTOR * max(rms)
+    again_cn0 = mean_cn0(again)
+    log.info(f"limits: A within {1 / AMP_FACTOR:.3f} to {AMP_FACTOR} of its value before the "
+             f"handover, mean C/N0 within {CN0_FROM_CONTROL} dB of the control's {control_cn0:.2f} "
+             f"dB-Hz, phase rms at most {phase_limit:.2f} deg ({PHASE_FACTOR} times the control's "
+             f"largest), no slip and phase lock")
+    problems = []
+    for ch, f in enumerate(again):
+        if f["low"] < 1 / AMP_FACTOR or f["high"] > AMP_FACTOR:
+            problems.append(f"ch {ch}: A {f['low']:.3f} to {f['high']:.3f} of its value before "
+                            f"the handover")
+        if f["rms"] > phase_limit or f["slips"] or not f["lock"]:
+            problems.append(f"ch {ch}: phase rms {f['rms']:.2f} deg, {f['slips']} slips, phase "
+                            f"lock {f['lock']}")
+    if not abs(again_cn0 - control_cn0) <= CN0_FROM_CONTROL:
+        problems.append(f"mean C/N0 {again_cn0:.2f} dB-Hz after the handover, control "
+                        f"{control_cn0:.2f} dB-Hz")
+    for problem in problems:
+        log.error(problem)
+    assert not problems
+
+
 # Constrained-random runs. Each channel draws its post holds, lost posts, hidden dumps and one gap
 # window from the run's seed, and the checks hold at every dump.
 RANDOM_CN0 = 40
