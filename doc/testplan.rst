@@ -164,6 +164,9 @@ Scenarios
    * - C/A bit sync while 24 loop channels hold the loops just behind the channel's dumps after each bit edge
      - ``top::test_sync_under_loop_load``
      - ``SyncPhaseReposted`` (``cph_loop_sync``)
+   * - L5 NH20 sync while 27 loop channels hold the loops, so that the posts of the found secondary phase and of the long length land two epochs after their dumps, with every dump wiped with the signal's index from the landing on and the long dumps on index 0 of the length
+     - ``top::test_l5_sync_under_loop_load``
+     -
    * - A loop read meets dump records read back to back and gets the mailbox port within eight cycles
      - ``corr::test_loop_reads_under_record_load``, ``top::test_loops_under_record_load``
      - ``record_held_for_loops`` (``cph_corr``)
