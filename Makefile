@@ -163,7 +163,7 @@ COVERAGE ?= 1
 # shift tests read the run of its first test.
 SHARDS_loop ?= test_jitter_ca test_jitter_l5 test_coherent_ca_20ms test_coherent_ca_5ms,test_coherent_l5_10ms \
   test_coherent_l5_20ms test_cn0_estimator \
-  test_late_posts_keep_bit_edges,test_long_gap_alias,test_skip_before_first_long,test_skipped_nh_phase_dump,test_first_long_one_epoch,test_length_post_lost
+  test_late_posts_keep_bit_edges,test_long_gap_alias,test_skip_before_first_long,test_skipped_nh_phase_dump,test_first_long_one_epoch,test_partial_first_long_block,test_length_post_lost
 SHARDS_acq ?= test_full_search test_detection_rate
 SHARDS_track ?= test_long_coherent_ca test_handover_ca,test_handover_l5_l2c
 

@@ -562,7 +562,7 @@ or random number of epochs before they become pending, so that a post lands late
 before it lands. It can also hide a channel's dumps from the loops for a window of epochs, counted
 from the start of the run or from the epoch at which the channel's first post of the long length or
 of a secondary phase becomes pending. Finally it can lose the seed post or the first post of the
-long length, which is then dropped or replaced by the channel's next post. Six tests use these
+long length, which is then dropped or replaced by the channel's next post. Seven tests use these
 settings.
 
 .. list-table::
@@ -597,6 +597,14 @@ settings.
        rescaled at the first dump of two epochs, and every C/N0 block at 2 ms must read within
        0.1 dB of the estimator's model on the same sums. The true ``bit_phase``, lock, no slip
        and dumps on the bit edges are required as well
+   * - ``test_partial_first_long_block``
+     - 36 C/A channels at 4 ms whose posts are held 1 to 4 epochs and whose 1 ms dump at the
+       landing, or that dump and the one before it, is hidden. The first long dump then spans 2
+       or 3 epochs and comes exactly 4 epochs after the last dump the loops took, or spans 4
+       epochs and comes later, each on at least four channels. On every channel the C/N0 status
+       must change only after every 32nd dump of 4 epochs from the first long dump, and each block
+       must read within 0.1 dB of the estimator's model on the sums of its dumps. The true
+       ``bit_phase``, lock, no slip and dumps on the bit edges are required as well
    * - ``test_length_post_lost``
      - eight C/A channels at 20 ms and eight L5 channels at 10 ms, all with ``ctrl[4]`` clear, at
        45 dB-Hz and 3 Hz from the handover, whose seed post is dropped or replaced. The long

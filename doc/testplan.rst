@@ -260,6 +260,9 @@ Scenarios
    * - A lost first post of a 2 ms length whose repost lands at an odd index behind a skipped dump leaves the one-epoch dump after it out of the rescale and the C/N0 block
      - ``loop::test_first_long_one_epoch``
      -
+   * - A first long dump enters the C/N0 block only if it spans the long length, also when it comes exactly that many epochs after the last dump the loops took or later
+     - ``loop::test_partial_first_long_block``
+     -
    * - A dropped or replaced seed post still brings a channel without sync to its long length, and a channel with sync handed over at 20 ms back to 1 ms and bit sync
      - ``loop::test_length_post_lost``
      - ``SyncLengthReposted`` (``cph_loop_sync``)

@@ -1202,6 +1202,101 @@ async def test_first_long_one_epoch(dut):
     assert ok and not problems
 
 
+# least number of channels on which each case of the first long dump must arise
+FIRST_LONG_LEAST = 4
+
+
+@cocotb.test()
+async def test_partial_first_long_block(dut):
+    """C/A at 4 ms with the 1 ms dumps before the landing hidden, so that the first long dump can
+    span 2 or 3 epochs and yet come exactly 4 epochs after the last dump the loops took, or span 4
+    epochs and come later: the C/N0 block restarts at that dump, which enters it only if it spans
+    4 epochs."""
+    channels = NUM_CH
+    epochs = 1500
+    coh_ms = 4
+    coh_code = lc.COH_CODES[coh_ms]
+
+    # The hold of 1 to 4 epochs sets where the landing falls on the 4-epoch grid. Even channels
+    # hide the dump at the landing and odd channels that one and the one before it.
+    holds = []
+    for ch in range(channels):
+        hold = 1 + (ch // 2) % 4
+        holds.append(([ch], dict(hold=(hold, hold), gap=GAP_LONG_POST, start=-(ch % 2),
+                                 length=1 + ch % 2)))
+    ctrl, _ = await sync_run(dut, 940, epochs, channels, holds, coh_ms=coh_ms, bn_t=0.04)
+    ok, records = await finish_run(dut, epochs, channels)
+    block = 1 << min(7, (ctrl >> 12) & 0xF)
+
+    problems = []
+    partial, late = [], []
+    for ch in range(channels):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        truth = check_bit_phase(ch, status, problems)
+        found = bit_edges_kept(ch, rows, coh_ms, coh_code, truth, status, problems, 100)
+        if found is None:
+            continue
+        landing = found[0] + 1
+
+        # own span of every dump, hidden or taken, and the first taken dump at the long length
+        # that spans more than an epoch
+        dumps = np.flatnonzero(rows[:, rec.DUMP] == 1) + 1
+        span = dict(zip(dumps, np.diff(dumps, prepend=0)))
+        taken = processed(rows)
+        long_taken = [k for k in taken[taken > landing] if rows[k - 1, rec.LENGTH] == coh_ms]
+        longer = [k for k in long_taken if span[k] > 1]
+        if not longer:
+            problems.append(f"ch {ch}: no dump of more than an epoch after the landing at "
+                            f"epoch {landing}")
+            continue
+        first = longer[0]
+        gap = first - taken[taken < first][-1]
+        if span[first] < coh_ms and gap == coh_ms:
+            partial.append(ch)
+        if span[first] == coh_ms and gap > coh_ms:
+            late.append(ch)
+
+        # The status may change only after the last dump of a block, and then reads the model's
+        # estimate on the block's own sums.
+        cn0 = rows[:, rec.STATUS].astype(np.int64) & 0xFFFF
+        prompt = scaled_prompts(rows, ctrl)
+        members = [k for k in long_taken if k >= first and span[k] == coh_ms]
+        ends = members[block - 1::block]
+        complete = 0
+        for k in long_taken:
+            if k < first or k >= epochs:
+                continue
+            if k not in ends:
+                if cn0[k] != cn0[k - 1]:
+                    position = members.index(k) % block + 1 if k in members else 0
+                    problems.append(f"ch {ch}: C/N0 from {cn0[k - 1] / 256:.2f} to "
+                                    f"{cn0[k] / 256:.2f} dB-Hz after the dump of epoch {k} "
+                                    f"(span {span[k]}, dump {position} of its block)")
+                continue
+            start = members.index(k) - block + 1
+            model = lm.cn0_estimate(prompt[np.array(members[start:start + block]) - 1],
+                                    coh_ms * 1e-3)
+            if abs(cn0[k] / 256 - model) > CN0_MODEL_LIMIT:
+                problems.append(f"ch {ch}: block ending at epoch {k} reads {cn0[k] / 256:.2f} "
+                                f"dB-Hz, model {model:.2f}")
+            complete += 1
+        if not complete:
+            problems.append(f"ch {ch}: no complete C/N0 block at {coh_ms} ms")
+        dut._log.info(f"ch {ch}: hold {int(dut.hold_min[ch].value)}, length landed at epoch "
+                      f"{landing}, first long dump at epoch {first} spans {span[first]} epochs, "
+                      f"{gap} epochs after the last taken dump, {complete} blocks at {coh_ms} ms")
+    dut._log.info(f"first long dump shorter than {coh_ms} epochs and {coh_ms} epochs after the "
+                  f"last taken dump on channels {partial}, of {coh_ms} epochs and later on "
+                  f"channels {late}")
+    if min(len(partial), len(late)) < FIRST_LONG_LEAST:
+        problems.append(f"cases built on {len(partial)} and {len(late)} channels, at least "
+                        f"{FIRST_LONG_LEAST} each needed")
+    for problem in problems:
+        dut._log.error(problem)
+    assert ok and not problems
+
+
 SEED_LOST_CN0 = 45
 SEED_LOST_DOPPLER = 3.0
 HANDOVER_EPOCH = 1415
@@ -1373,14 +1468,20 @@ CN0_MODEL_LIMIT = 0.1
 CN0_TRUTH_LIMIT = 1.0
 
 
+def scaled_prompts(rows, ctrl):
+    """Prompt sums of one channel's records, shifted by the sum shift and saturated as the loops
+    use them."""
+    shift = (ctrl >> 8) & 0xF
+    return (np.clip(rows[:, rec.PROMPT_I].astype(np.int64) >> shift, -32767, 32767)
+            + 1j * np.clip(rows[:, rec.PROMPT_Q].astype(np.int64) >> shift, -32767, 32767))
+
+
 def cn0_blocks(rows, ctrl):
     """Per complete C/N0 block of one channel: the dumps' length in epochs, the estimate of the
     model on the scaled prompt sums and the one the loops report after the block's last dump."""
-    shift = (ctrl >> 8) & 0xF
     block = 1 << min(7, (ctrl >> 12) & 0xF)
     dumps = np.flatnonzero(rows[:, rec.DUMP] == 1)
-    prompt = (np.clip(rows[:, rec.PROMPT_I].astype(np.int64) >> shift, -32767, 32767)
-              + 1j * np.clip(rows[:, rec.PROMPT_Q].astype(np.int64) >> shift, -32767, 32767))
+    prompt = scaled_prompts(rows, ctrl)
     intervals = np.diff(dumps)
     # The seed dump starts no block, the first dump longer than an epoch restarts the count, and
     # a block takes only dumps of the length in effect.
