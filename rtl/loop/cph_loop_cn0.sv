@@ -11,9 +11,8 @@ module cph_loop_cn0
     input  logic        [ 2:0] block_shift_i,
     input  coh_e               coh_target_i,
     input  logic               restart_i,
-    input  logic               first_long_i,
     input  logic        [ 7:0] lock_threshold_i,
-    input  logic        [ 7:0] interval_i,
+    input  logic        [ 4:0] dump_epochs_i,
     input  logic        [15:0] prompt_abs_i,
     input  logic        [31:0] prompt_power_i,
     input  logic               mul_valid_i,
@@ -161,14 +160,14 @@ module cph_loop_cn0
     endcase
   end
 
-  // A dump enters the block only if it spans the length in effect. The first dump at the long
-  // length spans less when the change lands between two L-epoch boundaries. Any other dump spans
-  // the length in effect, also when the dump before it was skipped.
+  // A dump enters the block only if its own interval spans the length in effect. The epochs since
+  // the last processed dump cannot show this, because a first long dump that spans fewer than L
+  // epochs can come L epochs after it when the loops skipped the dumps in between.
   logic [7:0] block_interval;
 
   assign block_interval = state_i.long_sums ? coh_epochs(coh_target_i) : 8'd1;
 
-  assign block_take_o   = !first_long_i || (interval_i == block_interval);
+  assign block_take_o   = {3'd0, dump_epochs_i} == block_interval;
 
   logic signed [31:0] cn0_db;
 
