@@ -164,6 +164,9 @@ Scenarios
    * - C/A bit sync while 24 loop channels hold the loops just behind the channel's dumps after each bit edge
      - ``top::test_sync_under_loop_load``
      - ``SyncPhaseReposted`` (``cph_loop_sync``)
+   * - C/A bit sync on twelve loop channels that track one signal while their dumps overload the loops
+     - ``top::test_sync_under_overload``
+     -
    * - A loop read meets dump records read back to back and gets the mailbox port within eight cycles
      - ``corr::test_loop_reads_under_record_load``, ``top::test_loops_under_record_load``
      - ``record_held_for_loops`` (``cph_corr``)
