@@ -198,7 +198,7 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - The compare, the armed flag and the index with the PPS phase change over when each first serves a strobe from the command cycle plus four on. Earlier strobes are decided and stepped by the old schedule.
      - ``meas::tic_command_before_strobe``, ``top::test_tic_command_before_tic_sample``
    * - R22
-     - A loop channel with an epoch every four samples, faster than the 102 cycles of loop work per dump. Every dump queued the channel again, so the loops' FIFO overflowed and the other loop channels got no update. A skipped dump then stepped the secondary index past 19.
+     - A loop channel with an epoch every four samples, faster than the 90 to 102 cycles of loop work per dump. Every dump queued the channel again, so the loops' FIFO overflowed and the other loop channels got no update. A skipped dump then stepped the secondary index past 19.
      - high
      - A channel is queued only when its loop flag is clear, so it holds one FIFO entry and the loops take its newest dump. The epoch count modulo 20, the secondary index, bit sync, the C/N0 blocks and the long-length change stay correct across a skipped dump.
      - ``corr::test_loop_dump_skipped``, ``loop::test_skipped_dumps``, ``loop::test_skipped_long_dumps``, ``top::test_loops_one_fast_channel``, ``top::test_loops_eight_short_epochs``

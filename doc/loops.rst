@@ -69,8 +69,7 @@ Dump processing
 Dump events enter a FIFO of channel numbers in arrival order. Events of several engines in one cycle
 are queued in engine order. A loop channel that dumps again before the loops took its previous dump
 is not queued again, also when LOOPS turned it off and on in between, and gets one update, from the
-newer dump, and the loops take one dump per 102
-cycles. The FLL error of a dump after such a skipped dump is zero, and the dump still enters the C/N0
+newer dump. The FLL error of a dump after such a skipped dump is zero, and the dump still enters the C/N0
 block. The dump interval is the difference of the low 16 bits of the epoch counts of the dump and of
 the last processed dump of the channel, saturated at 255. It cannot wrap while the loops commit a
 dump of the channel at least every 65,535 epochs, and the loops take a queued channel within a few
@@ -91,9 +90,42 @@ tracks the data sums. L2C and L5 track the pilot sums. The L5 pilot prompt of a 
 on the Q axis, so the L5 sums are turned by -90 degrees (I' = Q, Q' = -I) before use. All sums are shifted right by the configured sum shift and saturated
 to +/-32767.
 
-A dump takes 102 cycles from the take to the post. A
-burst of 36 dumps in one sample therefore takes 3,672 cycles of processing, against a budget of
-20,000 cycles.
+The processing time of a dump depends on its kind. The C/N0 arithmetic of a block runs only in the
+dump that ends the block, and its dB step is left out in a block whose sums are all zero. A
+dump whose result is discarded at the end takes the time of its kind without the post. A channel
+that is no longer in loop mode is dropped right after its take. While the FIFO holds further
+channels, the next take follows the post or the discarded commit by one cycle and a dropped
+channel's take by two cycles, as long as the mailbox port is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - dump
+     - take to post (cycles)
+     - take to next take (cycles)
+   * - seed
+     - 31
+     - 32
+   * - ordinary dump
+     - 89
+     - 90
+   * - end of a C/N0 block
+     - 101
+     - 102
+   * - end of a C/N0 block whose sums are all zero
+     - 96
+     - 97
+   * - channel no longer in loop mode
+     - no post
+     - 2
+
+Whether the FLL is applied makes no difference. Apart from seeds and dropped channels the loops
+therefore take at most one dump per 90 cycles, and each block of 2^n dumps of a channel adds 12
+cycles at its last dump. The longest burst, 36 dumps in one sample that all end a C/N0 block, has its last post 3,672 cycles after
+the first dump event while the port is free (the first take one cycle after the event, then 35 x
+102 + 101 cycles). The waits for the mailbox port add to this, up to 3,709 cycles in
+``test_jitter_ca``, against a budget of 20,000 cycles.
 
 At the end of processing the result is committed only if the channel is still in loop mode, no
 LOOPS command for the channel arrived since its take, and the generation of the dump equals
@@ -899,7 +931,10 @@ are checked for stability only.
 At Bn T 0.3 (15 Hz at 20 ms) the PLL is stable from 0.3714 to 1.9726 times its nominal gain.
 
 In ``test_jitter_ca``, whose correlator model holds the mailbox port in random bursts, a burst of 36
-dumps is posted within 3,709 cycles of its first dump event. The other tests cover FLL pull-in from a 60 Hz
+dumps is posted within 3,709 cycles of its first dump event. ``test_dump_cycles`` keeps the port free
+and requires the cycles of the table under dump processing for every take, with the FLL kept on half
+of the channels, a LOOPS off while a channel is queued and while it is in process, and a generation
+change at a block end, which leaves the block open for the next dump. The other tests cover FLL pull-in from a 60 Hz
 Doppler error, C/A bit sync against the true bit edges of all 36 channels, L5 NH20 sync from each of
 the 20 starting phases, the pilot polarity (``sec_sync`` and ``pilot_inv`` of 8 channels synchronized
 from both carrier polarities, 16 of 16 correct), seeding from ``*_next`` after a STEER and LOOPS before

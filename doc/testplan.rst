@@ -164,7 +164,7 @@ Scenarios
    * - C/A bit sync while 24 loop channels hold the loops just behind the channel's dumps after each bit edge
      - ``top::test_sync_under_loop_load``
      - ``SyncPhaseReposted`` (``cph_loop_sync``)
-   * - C/A bit sync on twelve loop channels that track one signal while their dumps overload the loops
+   * - C/A bit sync on twelve loop channels that track one signal with their dumps at the loops' take rate, and on fourteen that overload the loops, with the bit phase, the long dumps on the bit edges and no more updates than one per 90 cycles
      - ``top::test_sync_under_overload``
      -
    * - A loop read meets dump records read back to back and gets the mailbox port within eight cycles
@@ -173,6 +173,9 @@ Scenarios
    * - A dump whose generation changed during loop processing gives no post
      - ``loop::test_stale_generation``
      - ``LoopPostStale`` (``cph_loop``)
+   * - The cycles from a take to its post and to the next take for a seed, an ordinary dump, a block end with and without the dB step, a discarded dump and a channel no longer in loop mode, and a burst of 36 block ends
+     - ``loop::test_dump_cycles``
+     -
    * - A TIC falls on an epoch sample and captures chip 0 with the new epoch count
      - ``top::test_tic_all_channels``, ``corr::test_reopen_while_running``
      - ``tic_on_epoch`` (``cph_corr_engine``)

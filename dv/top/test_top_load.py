@@ -10,7 +10,7 @@ from cph_cases import ca
 from cph_driver import OP_LOOPS
 from cph_synth import random_samples
 
-# loop work per dump, take to post
+# longest loop work per dump, from a take to the next take (a dump that ends a C/N0 block)
 LOOP_WORK = 102
 # longest wait of a loop read for record reads, 36 records of eight cycles
 RECORD_WAIT = 36 * 8
@@ -299,7 +299,7 @@ async def test_loop_commands_random(dut):
                  for engine, chan in enumerate(recorders)}
     command_cycles = 150_000
     long_period = long_len * 4 * 9
-    # one queue entry per channel, each taken after at most a port wait and done in 102 cycles
+    # one queue entry per channel, each taken after at most a port wait and done within 102 cycles
     bound = (len(pool) + 1) * (LOOP_WORK + PORT_WAIT) + SLACK
     tail = bound + 4 * long_period
     # room for the last commands and the closing loop-mode commands

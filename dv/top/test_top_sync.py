@@ -50,13 +50,18 @@ LOAD_START_SAMPLES = 1200
 LOAD_CTRL = cph_loopcoef.ctrl_word(sig=SIG_CA)
 LOAD_COEFS = [0] * 6 + [0x0006_0000, CODE_FCW]
 
-# Twelve channels track the signal, three in each engine. Their dumps ask for 1,224 cycles of loop work
-# in every code period of 1,091 cycles, so the loops skip dumps until the channels change to the long
-# length. The errors of each handover are in chips and hertz at 40 Msps.
+# Twelve channels track the signal, three in each engine. With blocks of 16 dumps they ask for 1,089 cycles
+# of loop work in every code period of 1,091 cycles, so the waits of the loop reads for the mailbox port make
+# the loops skip a dump now and then until the channels change to the long length. Fourteen channels ask for
+# 1,270 cycles, and the loops skip at least one dump in seven. The errors of each handover are in chips and
+# hertz at 40 Msps.
 OVERLOAD_CHANS = (0, 4, 8, 10, 14, 17, 20, 22, 24, 28, 31, 35)
 OVERLOAD_ERRORS = ((0.06, 8.0), (-0.09, 4.0), (0.08, -9.0), (-0.06, 9.5), (0.04, -3.0), (-0.03, 6.0),
                    (0.0, -7.0), (0.09, 2.0), (-0.08, -5.0), (0.02, 9.0), (-0.01, -9.5), (0.07, 0.0))
-TAKE_CYCLES = 102
+OVERLOAD_EXTRA_CHANS = (6, 12)
+OVERLOAD_EXTRA_ERRORS = ((0.05, -6.5), (-0.07, 3.5))
+# two successive posts lie at least this many cycles apart unless the later one is a seed
+POST_SPACING = 90
 # a channel whose dumps the loops keep skipping may never reach bit sync, so only some must
 MIN_SYNCED = 2
 
@@ -65,6 +70,7 @@ STATE_SLEWING = 1 << 3
 EDGE_SLACK = 2
 RING_SIZE = 4096
 BIT_PHASES = (0, 1, 6, 11, 16, 19)
+OVERLOAD_CASES = [(phase, 12) for phase in BIT_PHASES] + [(11, 14)]
 
 
 def signal_emitter():
@@ -262,9 +268,11 @@ async def test_sync_under_loop_load(dut, bit_phase):
     check([p for kind in found.values() for p in kind], cocotb.log, shown=12)
 
 
-def overload_tracks(bit_phase):
+def overload_tracks(bit_phase, channels):
     emitter = signal_emitter()
-    tracks = [loop_track(chan, emitter, *errors) for chan, errors in zip(OVERLOAD_CHANS, OVERLOAD_ERRORS)]
+    chans = OVERLOAD_CHANS + OVERLOAD_EXTRA_CHANS
+    errors = OVERLOAD_ERRORS + OVERLOAD_EXTRA_ERRORS
+    tracks = [loop_track(chan, emitter, *error) for chan, error in zip(chans[:channels], errors[:channels])]
     return tracks, place_bits(tracks[0], bit_phase)
 
 
@@ -304,17 +312,18 @@ async def watch_sync(bench, tracks, truths, last_sample):
 
 def check_overload(bench, tracks, dumps, first, last):
     """While every channel dumps each epoch, the updates that land at epochs first to last - 1 were posted
-    after the epoch sample of first - 1, one per take, and the loops take one dump per 102 cycles."""
+    between the epoch samples of first - 1 and last - 1, and no dump in that time is a seed."""
     window = [d for t in tracks for d in dumps.get(t.chan, []) if first - 1 <= d.epoch < last]
     start = min(d.rx_time for d in window if d.epoch == first - 1)
     end = max(d.rx_time for d in window if d.epoch == last - 1)
-    posts = (end - start + 1) * bench.spacing // TAKE_CYCLES + 1
+    posts = (end - start + 1) * bench.spacing // POST_SPACING + 1
     landed = [d for d in window if d.epoch >= first]
     bare = {t.chan: sum(1 for d in landed if d.chan == t.chan and not d.flags & DUMP_APPLIED) for t in tracks}
-    bench.log.info("dumps without an update at epochs %d to %d: %s, %d of %d", first, last - 1, bare,
-                   sum(bare.values()), len(landed))
     updated = len(landed) - sum(bare.values())
     cycles = (end - start + 1) * bench.spacing
+    bench.log.info("dumps without an update at epochs %d to %d: %s, %d of %d; %d updates in %d cycles, one per "
+                   "%.1f, at most %d", first, last - 1, bare, sum(bare.values()), len(landed), updated, cycles,
+                   cycles / updated, posts)
     if updated > posts:
         return [f"{updated} of the {len(landed)} dumps at epochs {first} to {last - 1} carry an update, one per "
                 f"{cycles / updated:.1f} cycles, expected at most {posts} posts in the {cycles} cycles from epoch "
@@ -323,11 +332,12 @@ def check_overload(bench, tracks, dumps, first, last):
 
 
 @cocotb.test()
-@cocotb.parametrize(bit_phase=BIT_PHASES)
-async def test_sync_under_overload(dut, bit_phase):
-    """C/A bit sync on twelve loop channels that track one signal and overload the loops: every channel
-    that reports bit sync reports the signal's bit phase, and its 20-epoch dumps end on the bit edges."""
-    tracks, edges = overload_tracks(bit_phase)
+@cocotb.parametrize((("bit_phase", "channels"), OVERLOAD_CASES))
+async def test_sync_under_overload(dut, bit_phase, channels):
+    """C/A bit sync on twelve or fourteen loop channels that track one signal and overload the loops: every
+    channel that reports bit sync reports the signal's bit phase, and its 20-epoch dumps end on the bit
+    edges."""
+    tracks, edges = overload_tracks(bit_phase, channels)
     samples = tracks[0].samples
     start = tracks[0].handover.epoch_sample
     epochs = edges[-1] + 5 + COH_EPOCHS * (LONG_DUMPS + 1)

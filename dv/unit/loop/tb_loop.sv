@@ -57,6 +57,7 @@ module tb_loop;
   int skip_period;
   int skip_long;
   int idle_limit;
+  int port_free;
   int hold_min[NumChannels];
   int hold_max[NumChannels];
   // gap window from epoch 0 (1), the first long-length post (2) or the first phase post (3)
@@ -103,6 +104,15 @@ module tb_loop;
   int open_epochs[NumChannels];
   coh_e coh_now[NumChannels];
   coh_e coh_posted[NumChannels];
+  // cycles and channels of the takes and posts of a run
+  localparam int LogDepth = 4096;
+  int take_cycle[LogDepth];
+  int take_chan[LogDepth];
+  int take_epoch[LogDepth];
+  int post_cycle[LogDepth];
+  int post_chan[LogDepth];
+  int takes_logged;
+  int posts_logged;
 
   // DUT
   logic [NumEngines-1:0] dump_valid;
@@ -253,7 +263,7 @@ module tb_loop;
     end
     if (busy_left > 0) begin
       busy_left <= busy_left - 1;
-    end else if ($urandom_range(63) == 0) begin
+    end else if (port_free == 0 && $urandom_range(63) == 0) begin
       busy_left <= 8;
     end
     read_ready <= busy_left <= 1;
@@ -280,6 +290,8 @@ module tb_loop;
     take_sel = '0;
     busy_left = 0;
     read_ready = 1'b1;
+    takes_logged = 0;
+    posts_logged = 0;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -405,6 +417,20 @@ module tb_loop;
           gap_base[ch] = due;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read && takes_logged < LogDepth) begin
+      take_cycle[takes_logged] <= cycle;
+      take_chan[takes_logged] <= int'(read_sel);
+      take_epoch[takes_logged] <= epoch_now;
+      takes_logged <= takes_logged + 1;
+    end
+    if (post.valid && posts_logged < LogDepth) begin
+      post_cycle[posts_logged] <= cycle;
+      post_chan[posts_logged] <= int'(post.chan);
+      posts_logged <= posts_logged + 1;
     end
   end
 
@@ -652,6 +678,8 @@ module tb_loop;
     stalled_epoch = 0;
     skipped = 0;
     held_lost = 0;
+    takes_logged = 0;
+    posts_logged = 0;
     dumped = '0;
     skip_now = '0;
     seeding = '0;

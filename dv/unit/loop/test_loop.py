@@ -109,7 +109,7 @@ def settings(dut, data_seed, **kw):
                     l5_data_on=0, nh_on=0, nh_base=0, bit_base=0, steer_on=0,
                     steer_carr_delta=0, steer_code_delta=0, hook_kind=0, hook_ch=0, hook_epoch=0,
                     hook_delay=0, hook_steer_delta=0, record_on=0, stress_ch=-1, stress_period=1,
-                    skip_period=0, skip_long=0, idle_limit=IDLE_CYCLES)
+                    skip_period=0, skip_long=0, idle_limit=IDLE_CYCLES, port_free=0)
     defaults.update(kw)
     for name, value in defaults.items():
         getattr(dut, name).value = value
@@ -1520,3 +1520,160 @@ async def test_stability_limits(dut):
     for problem in problems:
         dut._log.error(problem)
     assert not problems
+
+
+# cycles from a take to its post, by the kind of dump, and from a dump event to the last post of a
+# burst of 36 block ends with the mailbox port free
+SEED_CYCLES = 31
+DUMP_CYCLES = 89
+BLOCK_CYCLES = 101
+BLOCK_ZERO_CYCLES = 96
+BURST_CYCLES = 3672
+# While the FIFO holds a channel, the loops take it one cycle after a post, one cycle after a
+# discarded commit, or two cycles after taking a channel no longer in loop mode.
+TAKE_AFTER_POST = 1
+DROP_TAKE_CYCLES = 2
+TIMING_CHANNELS = 8
+
+
+def take_log(dut):
+    """(take cycle, channel, epoch, cycles to its post or None, cycles to the next take of the same
+    epoch or None) for every take of the last run."""
+    takes = [(int(dut.take_cycle[n].value), int(dut.take_chan[n].value), int(dut.take_epoch[n].value))
+             for n in range(int(dut.takes_logged.value))]
+    posts = [(int(dut.post_cycle[n].value), int(dut.post_chan[n].value))
+             for n in range(int(dut.posts_logged.value))]
+    rows = []
+    for n, (cycle, chan, epoch) in enumerate(takes):
+        following = takes[n + 1] if n + 1 < len(takes) else None
+        until = following[0] if following else math.inf
+        post = next((at - cycle for at, ch in posts if ch == chan and cycle < at < until), None)
+        gap = following[0] - cycle if following and following[2] == epoch else None
+        rows.append((cycle, chan, epoch, post, gap))
+    return rows
+
+
+def check_takes(rows, expected, name):
+    """expected(epoch, chan) gives (take to post or None, take to next take) of a dump."""
+    problems = []
+    for _, chan, epoch, post, gap in rows:
+        want_post, want_gap = expected(epoch, chan)
+        if post != want_post or (gap is not None and gap != want_gap):
+            problems.append(f"{name}: ch{chan} at epoch {epoch} posted after {post} and taken the next "
+                            f"after {gap} cycles, expected {want_post} and {want_gap}")
+    return problems
+
+
+async def timing_run(dut, epochs, channels=TIMING_CHANNELS, cn0=45, groups=(), **kw):
+    """Loop channels that all dump every epoch, with the mailbox port always free. groups holds
+    (channels, ctrl fields) of the LOOPS commands."""
+    write_noise(900, epochs, channels=channels, sigma=SIGMA if cn0 else 0.0)
+    settings(dut, 900, epochs=epochs, channels=channels, sig_mode=lc.SIG_CA,
+             amplitude_milli=int(amplitude(cn0) * 1000) if cn0 else 0, data_on=1, port_free=1, **kw)
+    await load_noise(dut)
+    for chans, ctrl in groups:
+        await loops_on(dut, lc.SIG_CA, channels=chans, **ctrl)
+    await run(dut)
+    assert check_harness(dut, dut._log)
+    return take_log(dut)
+
+
+async def loops_off_queued(dut, epoch, chan, ctrl_word, coefs):
+    """LOOPS off for a channel a few cycles after the dump events of the epoch, while it is queued."""
+    while int(dut.epoch_now.value) != epoch or int(dut.dump_valid.value) == 0:
+        await FallingEdge(dut.clk)
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    await configure(dut, [chan], ctrl_word & ~1, coefs)
+
+
+@cocotb.test()
+async def test_dump_cycles(dut):
+    """Cycles from a take to its post and to the next take for the seed, an ordinary dump, a dump
+    that ends a C/N0 block with and without the dB step, and a dump that gives no post."""
+    await reset(dut)
+    problems = []
+    log = dut._log
+    half = TIMING_CHANNELS // 2
+
+    # seed and ordinary dumps with the FLL kept or released, a channel that leaves loop mode while
+    # queued and one that leaves it while in process
+    off_epoch, off_chan, mid_epoch, mid_chan = 6, 5, 9, 2
+    ctrl_word, coefs = lc.loops(PLL_BN, FLL_BN, DLL_BN, sig=lc.SIG_CA)
+    cocotb.start_soon(loops_off_queued(dut, off_epoch, off_chan, ctrl_word, coefs))
+    rows = await timing_run(dut, 12, groups=((range(half), dict(keep_fll=True)),
+                                             (range(half, TIMING_CHANNELS), {})),
+                            hook_kind=2, hook_ch=mid_chan, hook_epoch=mid_epoch, hook_delay=25)
+
+    def ordinary(epoch, chan):
+        if epoch == 1:
+            return SEED_CYCLES, SEED_CYCLES + TAKE_AFTER_POST
+        if (epoch, chan) == (off_epoch, off_chan):
+            return None, DROP_TAKE_CYCLES
+        if (epoch, chan) == (mid_epoch, mid_chan):
+            return None, DUMP_CYCLES + TAKE_AFTER_POST
+        return DUMP_CYCLES, DUMP_CYCLES + TAKE_AFTER_POST
+
+    problems += check_takes(rows, ordinary, "ordinary")
+    stray = [(chan, epoch) for _, chan, epoch, _, _ in rows
+             if (chan == off_chan and epoch > off_epoch) or (chan == mid_chan and epoch > mid_epoch)]
+    if stray:
+        problems.append(f"takes of channels out of loop mode (channel, epoch): {stray}")
+    status = [status_fields(dut, ch) for ch in range(TIMING_CHANNELS)]
+    fll = {ch: (s["phase_lock"], s["fll_on"]) for ch, s in enumerate(status) if ch not in (off_chan, mid_chan)}
+    if any(value != (1, int(ch < half)) for ch, value in fll.items()):
+        problems.append(f"phase lock and FLL on at the end: {fll}, expected the FLL kept on channels "
+                        f"0 to {half - 1} only")
+    log.info(f"seed {SEED_CYCLES}, ordinary {DUMP_CYCLES} cycles to the post; "
+             f"{len(rows)} takes, FLL (lock, on) {fll}")
+
+    # Blocks of two dumps, so every second dump after the seed ends a block. A generation change
+    # discards one block end, whose dump then leaves the block open for the next one.
+    stale_epoch, stale_chan = 5, 4
+    rows = await timing_run(dut, 10, groups=((range(TIMING_CHANNELS), dict(block_shift=1)),),
+                            hook_kind=1, hook_ch=stale_chan, hook_epoch=stale_epoch, hook_delay=15)
+
+    def blocks(epoch, chan):
+        if epoch == 1:
+            return SEED_CYCLES, SEED_CYCLES + TAKE_AFTER_POST
+        shifted = chan == stale_chan and epoch > stale_epoch
+        cycles = BLOCK_CYCLES if (epoch - 1 + shifted) % 2 == 0 else DUMP_CYCLES
+        if (epoch, chan) == (stale_epoch, stale_chan):
+            return None, cycles + TAKE_AFTER_POST
+        return cycles, cycles + TAKE_AFTER_POST
+
+    problems += check_takes(rows, blocks, "blocks of two")
+    cn0 = [status_fields(dut, ch)["cn0"] for ch in range(TIMING_CHANNELS)]
+    if not all(cn0):
+        problems.append(f"C/N0 of the blocks of two {cn0}")
+    log.info(f"block end {BLOCK_CYCLES} cycles to the post, C/N0 {min(cn0):.2f} to {max(cn0):.2f}")
+
+    # all sums zero, every dump ends a block whose C/N0 reads 0 without the dB step
+    rows = await timing_run(dut, 6, cn0=0, groups=((range(TIMING_CHANNELS), dict(block_shift=0)),))
+
+    def zero(epoch, chan):
+        cycles = SEED_CYCLES if epoch == 1 else BLOCK_ZERO_CYCLES
+        return cycles, cycles + TAKE_AFTER_POST
+
+    problems += check_takes(rows, zero, "zero sums")
+    zero_cn0 = [status_fields(dut, ch)["cn0"] for ch in range(TIMING_CHANNELS)]
+    if any(zero_cn0):
+        problems.append(f"C/N0 of blocks of zero sums {zero_cn0}")
+    log.info(f"block end with zero sums {BLOCK_ZERO_CYCLES} cycles to the post")
+
+    # 36 dumps that all end a block, in one sample
+    rows = await timing_run(dut, 3, channels=NUM_CH, groups=((range(NUM_CH), dict(block_shift=0)),))
+
+    def every_block(epoch, chan):
+        cycles = SEED_CYCLES if epoch == 1 else BLOCK_CYCLES
+        return cycles, cycles + TAKE_AFTER_POST
+
+    problems += check_takes(rows, every_block, "burst")
+    burst = int(dut.burst_max.value)
+    if burst != BURST_CYCLES:
+        problems.append(f"36 block ends posted {burst} cycles after the first dump event, expected {BURST_CYCLES}")
+    log.info(f"36 block ends: last post {burst} cycles after the first dump event")
+
+    for problem in problems[:20]:
+        log.error(problem)
+    assert not problems, f"{len(problems)} timing problems"
