@@ -167,12 +167,18 @@ Scenarios
    * - L5 NH20 sync while 27 loop channels hold the loops, so that the posts of the found secondary phase and of the long length land two epochs after their dumps, with every dump wiped with the signal's index from the landing on and the long dumps on index 0 of the length
      - ``top::test_l5_sync_under_loop_load``
      -
+   * - C/A bit sync on twelve loop channels that track one signal with their dumps at the loops' take rate, and on fourteen that overload the loops, with the bit phase, the long dumps on the bit edges and no more updates than one per 90 cycles
+     - ``top::test_sync_under_overload``
+     -
    * - A loop read meets dump records read back to back and gets the mailbox port within eight cycles
      - ``corr::test_loop_reads_under_record_load``, ``top::test_loops_under_record_load``
      - ``record_held_for_loops`` (``cph_corr``)
    * - A dump whose generation changed during loop processing gives no post
      - ``loop::test_stale_generation``
      - ``LoopPostStale`` (``cph_loop``)
+   * - The cycles from a take to its post and to the next take for a seed, an ordinary dump, a block end with and without the dB step, a discarded dump and a channel no longer in loop mode, and a burst of 36 block ends
+     - ``loop::test_dump_cycles``
+     -
    * - A TIC falls on an epoch sample and captures chip 0 with the new epoch count
      - ``top::test_tic_all_channels``, ``corr::test_reopen_while_running``
      - ``tic_on_epoch`` (``cph_corr_engine``)
