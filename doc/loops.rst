@@ -661,13 +661,6 @@ post, and it can hide any dump after the seed at a set rate. Eight tests use the
        taken from there that span the long length must read within 0.1 dB of the estimator's
        model on the same sums
 
-On this revision ``test_random_skips_keep_alignment`` fails its C/N0 check on 10 of its 72
-channels, and every other check passes. Each of the 10 has a hidden dump before its first dump
-taken at the long length. The loops counted that first dump into the C/N0 block exactly when it
-came L epochs after the dump taken before it, whatever its interval spanned. A first dump of 9
-epochs therefore entered a block at 10 ms, and a first dump of L epochs that came more than L
-epochs after the dump taken before it was left out.
-
 .. list-table:: C/A, Costas on the data prompt
    :header-rows: 1
 

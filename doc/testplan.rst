@@ -278,7 +278,7 @@ Scenarios
    * - A channel without sync handed over again while it dumps at 20 ms keeps its amplitude, C/N0 and phase jitter against a control run on the same noise (expected failure on this revision)
      - ``loop::test_rehandover_at_long_length``
      -
-   * - Random hidden dumps, late and lost posts and gaps keep C/A long dumps on the bit edges and L5 dumps on the NH20 code, land the long length once, rescale at the first long dump taken and keep C/N0 blocks of the dumps that span the long length (fails on this revision)
+   * - Random hidden dumps, late and lost posts and gaps keep C/A long dumps on the bit edges and L5 dumps on the NH20 code, land the long length once, rescale at the first long dump taken and keep C/N0 blocks of the dumps that span the long length
      - ``loop::test_random_skips_keep_alignment``
      -
    * - The loops hold no code bias at a code FCW between two values (known failure)
