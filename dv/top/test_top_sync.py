@@ -690,7 +690,7 @@ async def test_sync_under_overload(dut, bit_phase, channels):
 
     bench = Bench(dut, seed=70 + bit_phase)
     await bench.start()
-    bench.load(*synthesize(tracks[0].emitter, count, seed=70 + bit_phase))
+    bench.load(*synthesize([tracks[0].emitter], count, seed=70 + bit_phase))
     await bench.ring(size=RING_SIZE)
     drv = bench.drv
     for track in tracks:
