@@ -23,24 +23,25 @@ module cph_loop_div (
   localparam logic signed [15:0] RatioMax = 16'sh7FFF;
 
   div_state_e state_q;
-  logic [5:0] count_q;
+  logic [4:0] count_q;
   logic negate_q;
   logic round_q;
   logic overflow_q;
   logic done_q;
-  logic [32:0] rem_q;
-  logic [31:0] bits_q;
+  logic [31:0] rem_q;
+  logic [15:0] bits_q;
   logic [16:0] quot_q;
   logic [31:0] divisor_q;
 
   logic [32:0] rem_shift;
-  logic [33:0] rem_diff;
+  logic [32:0] rem_diff;
   logic take;
 
-  // one restoring step per cycle
-  assign rem_shift = {rem_q[31:0], bits_q[31]};
-  assign rem_diff  = {1'b0, rem_shift} - {2'b00, divisor_q};
-  assign take      = !rem_diff[33];
+  // One restoring step per cycle. A shifted remainder with its top bit set exceeds any divisor,
+  // so bit 32 of the difference is a borrow only when that bit is clear.
+  assign rem_shift = {rem_q, bits_q[15]};
+  assign rem_diff  = rem_shift - {1'b0, divisor_q};
+  assign take      = rem_shift[32] || !rem_diff[32];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,19 +57,19 @@ module cph_loop_div (
         DivIdle: begin
           if (start_i) begin
             state_q    <= DivCheck;
-            count_q    <= round_i ? 6'd17 : 6'd16;
+            count_q    <= round_i ? 5'd17 : 5'd16;
             negate_q   <= negate_i;
             round_q    <= round_i;
             overflow_q <= 1'b0;
           end
         end
         DivCheck: begin
-          overflow_q <= !({1'b0, rem_q} < {2'b00, divisor_q});
+          overflow_q <= rem_q >= divisor_q;
           state_q    <= DivRun;
         end
         DivRun: begin
-          count_q <= count_q - 6'd1;
-          if (count_q == 6'd1) begin
+          count_q <= count_q - 5'd1;
+          if (count_q == 5'd1) begin
             state_q <= round_q ? DivRound : DivIdle;
             done_q  <= !round_q;
           end
@@ -86,11 +87,11 @@ module cph_loop_div (
     if (state_q == DivIdle && start_i) begin
       divisor_q <= divisor_i;
       quot_q    <= '0;
-      rem_q     <= {1'b0, dividend_i[47:16]};
-      bits_q    <= {dividend_i[15:0], 16'd0};
+      rem_q     <= dividend_i[47:16];
+      bits_q    <= dividend_i[15:0];
     end else if (state_q == DivRun) begin
-      rem_q  <= take ? rem_diff[32:0] : rem_shift;
-      bits_q <= {bits_q[30:0], 1'b0};
+      rem_q  <= take ? rem_diff[31:0] : rem_shift[31:0];
+      bits_q <= {bits_q[14:0], 1'b0};
       quot_q <= {quot_q[15:0], take};
     end else if (state_q == DivRound) begin
       quot_q <= (quot_q >> 1) + 17'(quot_q[0]);
@@ -107,6 +108,6 @@ module cph_loop_div (
 
   `CPH_ASSERT(DivStartIdle, start_i |-> state_q == DivIdle)
   `CPH_ASSERT(DivRemBound,
-              (state_q == DivRun && !overflow_q) |-> rem_q < {1'b0, divisor_q} || divisor_q == '0)
+              (state_q == DivRun && !overflow_q) |-> rem_q < divisor_q || divisor_q == '0)
 
 endmodule
