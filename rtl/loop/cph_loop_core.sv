@@ -172,6 +172,7 @@ module cph_loop_core
 
   logic [LoopEpochWidth-1:0] epoch_gap;
   logic [7:0] interval;
+  sec_t dump_offset;
   logic [7:0] length_in_effect;
   logic restart_block;
   logic nh_in_effect;
@@ -179,9 +180,12 @@ module cph_loop_core
   // epochs since the last processed dump, saturated
   assign epoch_gap = epoch_i - state_i.last_epoch;
   assign interval = (epoch_gap > LoopEpochWidth'(8'hFF)) ? 8'hFF : epoch_gap[7:0];
-  assign nh_in_effect = state_i.sec_sync && sec_sub(
-      align_i.sec_index, align_i.epoch_mod
-  ) == state_i.sec_target;
+
+  // The engine reports the count and index of every dump epoch, so the loops never carry them
+  // across skipped dumps. Their difference only changes where an update loads a new index.
+  assign dump_offset = sec_sub(align_i.sec_index, align_i.epoch_mod);
+  assign nh_in_effect = state_i.sec_sync && dump_offset == state_i.sec_target;
+
   assign length_in_effect = state_i.long_sums ? coh_epochs(coh_target) : 8'd1;
   assign restart_block = rescale_q && step == CoreSquare && issue == 3'd0;
 
@@ -343,6 +347,7 @@ module cph_loop_core
       .interval_i(interval_q),
       .sign_i(prompt_i_q[15]),
       .align_i(align_i),
+      .dump_offset_i(dump_offset),
       .state_i(st_q),
       .state_o(sync_state),
       .lengthen_o(lengthen),

@@ -13,6 +13,7 @@ module cph_loop_sync
     input  logic        [7:0] interval_i,
     input  logic              sign_i,
     input  dump_align_t       align_i,
+    input  sec_t              dump_offset_i,
     input  loop_state_t       state_i,
     output loop_state_t       state_o,
     output logic              lengthen_o,
@@ -66,9 +67,6 @@ module cph_loop_sync
   assign bit_sync_mode = (sig_i == SigCa) && sync_enable_i;
   assign nh_sync_mode  = (sig_i == SigL5) && sync_enable_i;
 
-  // The engine reports the count and index of every dump epoch, so the loops never carry them
-  // across skipped dumps. Their difference only changes where an update loads a new index.
-  sec_t offset;
   sec_t dumped_index;
   logic [4:0] bin_count;
   nh_match_t match;
@@ -81,7 +79,6 @@ module cph_loop_sync
   logic unused_epochs;
   assign unused_epochs = ^align_i.epochs;
 
-  assign offset = sec_sub(align_i.sec_index, align_i.epoch_mod);
   assign dumped_index = sec_sub(align_i.sec_index, sec_t'(1));
   assign period_end = (align_i.epoch_mod < state_i.bin) || (interval_i >= 8'(SecPeriod));
   assign lock_settled = state_i.phase_lock && (state_i.lock_age >= LockAgeWidth'(LockSettle));
@@ -120,7 +117,7 @@ module cph_loop_sync
 
       CoreSeedSet: begin
         state_o.bin = align_i.epoch_mod;
-        state_o.sec_off = offset;
+        state_o.sec_off = dump_offset_i;
         state_o.lock_age = '0;
         state_o.hist = '0;
         state_o.window = '0;
@@ -138,7 +135,7 @@ module cph_loop_sync
       // epoch count and offset of this dump, bit and secondary sync
       CoreSyncUpdate: begin
         state_o.bin = align_i.epoch_mod;
-        state_o.sec_off = offset;
+        state_o.sec_off = dump_offset_i;
         if (!state_i.phase_lock) begin
           state_o.lock_age = '0;
         end else if (period_end && state_i.lock_age != '1) begin
@@ -162,7 +159,7 @@ module cph_loop_sync
 
         // a window holds dumps of one offset only
         if (nh_sync_mode && !state_i.sec_sync) begin
-          if (interval_i == 8'd1 && offset == state_i.sec_off) begin
+          if (interval_i == 8'd1 && dump_offset_i == state_i.sec_off) begin
             state_o.window[dumped_index] = sign_i ^ Nh20[dumped_index];
             state_o.window_fill = (state_i.window_fill >= 5'(SecPeriod)) ? 5'(SecPeriod) :
                 state_i.window_fill + 5'd1;
