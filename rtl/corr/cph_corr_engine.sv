@@ -510,6 +510,18 @@ module cph_corr_engine
   `CPH_ASSERT(epoch_mod_count,
               commit && !epoch_wrapped_q[s6_q.slot] && !(s6_q.epoch_start && s6_epoch == '0)
               |-> 32'(epoch_mod) == s6_epoch % 32'(SecPeriod))
+
+  // index loaded by an applied update, against the word that S0 read and the count modulo 20 of
+  // the landing epoch as its mailbox entry reports it
+  `CPH_ASSERT(loop_index_loaded,
+              commit && s6_q.apply && s6_q.sec_valid && s6_q.from_loop
+              |-> $past(code_req_o.valid && code_req_o.sec_load, CodeLatency) &&
+                  32'($past(code_req_o.sec_phase, CodeLatency)) ==
+                  (32'(epoch_mod) + 32'($past(update.sec_phase, LastStage))) % 32'(SecPeriod))
+  `CPH_ASSERT(steer_index_loaded,
+              commit && s6_q.apply && s6_q.sec_valid && !s6_q.from_loop
+              |-> $past(code_req_o.valid && code_req_o.sec_load, CodeLatency) &&
+                  $past(code_req_o.sec_phase, CodeLatency) == $past(update.sec_phase, LastStage))
 `endif
   `CPH_ASSERT(visit_mode_with_gen,
               commit && s6_q.gen == gen[s6_q.slot] |-> s6_q.loop_mode == loop_mode[s6_q.slot])
