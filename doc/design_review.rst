@@ -221,7 +221,7 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - A C/A loop channel reaches bit sync while 24 loop channels dump just ahead of its dumps after each bit edge. The loops formed the secondary phase for the dump epoch after the dump they processed, but the post landed one epoch later with the same index, and a dump reporting it applied made the loops keep it, so every 20 ms dump ended one epoch after a bit edge. The same assumption sat behind the L5 phase, the 8-bit dump interval, the first long dump and a skipped dump that carried the NH20 phase, and a seed or first long post that a later post replaced left its length never applied.
      - high
      - A loop post gives the secondary index less the epoch count, and the engine adds the epoch count of the epoch where the post lands. Every mailbox entry reports the epoch count modulo 20 and the index of its dump epoch and the length and epochs of its interval, and the loops post the phase and their own coherent length until a dump shows both in effect. The dump interval is formed from 16 bits and saturates.
-     - ``corr::test_loop_offset_lands_late``, ``corr::test_loop_offset_at_dump_visit``, ``corr::test_align_past_16_bit_epochs``, ``loop::test_late_posts_keep_bit_edges``, ``loop::test_long_gap_alias``, ``loop::test_skip_before_first_long``, ``loop::test_skipped_nh_phase_dump``, ``loop::test_first_long_one_epoch``, ``loop::test_length_post_lost``, ``corr::test_align_epochs_of_interval``, ``top::test_sync_under_loop_load``
+     - ``corr::test_loop_offset_lands_late``, ``corr::test_loop_offset_at_dump_visit``, ``corr::test_align_past_16_bit_epochs``, ``loop::test_late_posts_keep_bit_edges``, ``loop::test_long_gap_alias``, ``loop::test_skip_before_first_long``, ``loop::test_skipped_nh_phase_dump``, ``loop::test_first_long_one_epoch``, ``loop::test_length_post_lost``, ``corr::test_align_epochs_of_interval``, ``top::test_sync_under_loop_load``, the ``loop_index_loaded`` assertion of ``cph_corr_engine``, ``make formal`` (``formal/corr``)
 
 Anti-jam front end
 ------------------

@@ -63,9 +63,11 @@ its properties also run as concurrent assertions in Verilator.
        yices) for every code length up to 2^20 - 1 chips, with the secondary codes at zero
    * - ``formal/corr``
      - Update hold-off of the correlator engine: a post is applied only at a dump epoch of its own
-       slot and generation, and a post that arrives during the apply survives. Five helper
-       invariants keep the frame sequencer, slot flags, pending posts and epoch flags in step with
-       the reference.
+       slot and generation, and a post that arrives during the apply survives. An applied STEER
+       loads its own secondary index, and an applied loop post loads its offset (0 to 19) plus the
+       epoch count modulo 20 of the epoch where it lands. Eight helper invariants keep the frame
+       sequencer, the slots of the pipeline stages, slot flags, pending posts and their stored
+       indices, and the epoch flags and counts in step with the reference.
      - bounded at depth 40, and unbounded by k-induction at depth 12 (smtbmc with yices), with a
        coherent length of one epoch and a stand-in code generator
    * - ``formal/ring``

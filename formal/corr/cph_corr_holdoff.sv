@@ -21,6 +21,7 @@ module cph_corr_holdoff
 );
 
   localparam slot_t LastSlot = slot_t'(NumSlots - 1);
+  localparam int unsigned LastStage = 6;
 
   // environment: strobes at least nine cycles apart, legal slots and ops
   logic        [3:0] gap_q;
@@ -42,6 +43,7 @@ module cph_corr_holdoff
 
   logic       cmd_valid;
   chan_op_e   cmd_op;
+  sec_t       sec_index;
   chan_cmd_t  cmd;
   logic       post_valid;
   loop_post_t post;
@@ -49,19 +51,22 @@ module cph_corr_holdoff
   assign cmd_valid = cmd_valid_i && cmd_slot_i <= LastSlot && cmd_op_i <= 3'd5;
   assign cmd_op = chan_op_e'(cmd_op_i);
 
+  // the command check and the loops give secondary indices below 20
+  assign sec_index = (cmd_sec_i < sec_t'(SecPeriod)) ? cmd_sec_i : '0;
+
   always_comb begin
     cmd = '0;
     cmd.op = cmd_op;
     cmd.cfg.enable = 1'b1;
     cmd.update.code_fcw = 32'hC000_0000;
     cmd.update.sec_valid = cmd_sec_valid_i;
-    cmd.update.sec_phase = cmd_sec_i;
+    cmd.update.sec_phase = sec_index;
     post = '0;
     post.valid = post_valid;
     post.gen = post_gen_i;
     post.code_fcw = 32'hC000_0000;
     post.sec_valid = post_sec_valid_i;
-    post.sec_offset = cmd_sec_i;
+    post.sec_offset = sec_index;
   end
 
   assign post_valid = post_valid_i && post_slot_i <= LastSlot;
@@ -144,33 +149,48 @@ module cph_corr_holdoff
   logic [NumSlots-1:0] post_valid_q;
   logic [NumSlots-1:0] post_loop_q;
   logic [NumSlots-1:0] post_sec_q;
+  sec_t [NumSlots-1:0] post_index_q;
+  sec_t [NumSlots-1:0] epoch_mod_q;
+  logic [NumSlots-1:0] visit_epoch_q;
   logic [NumSlots-1:0] epoch_q;
   logic [NumSlots-1:0][2:0] age_q;
   logic [3:0] sec_load_q;
+  sec_t [3:0] sec_index_q;
 
   logic expect_apply;
   logic expect_sec_load;
+  sec_t expect_index;
 
+  // a loop post lands on the count of the epoch that this visit starts
   always_comb begin
     expect_apply = visit && enable_q[visit_slot] && !restart_q[visit_slot] &&
                    epoch_q[visit_slot] && post_valid_q[visit_slot];
     expect_sec_load = expect_apply && post_sec_q[visit_slot];
+    expect_index = post_index_q[visit_slot];
+    if (post_loop_q[visit_slot]) begin
+      expect_index = sec_t'((6'(epoch_mod_q[visit_slot]) + 6'd1 + 6'(post_index_q[visit_slot])) %
+                            6'(SecPeriod));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_q      <= 1'b0;
-      slot_q       <= '0;
-      enable_q     <= '0;
-      restart_q    <= '0;
-      loop_q       <= '0;
-      gen_q        <= '0;
-      post_valid_q <= '0;
-      post_loop_q  <= '0;
-      post_sec_q   <= '0;
-      epoch_q      <= '0;
-      age_q        <= '1;
-      sec_load_q   <= '0;
+      frame_q       <= 1'b0;
+      slot_q        <= '0;
+      enable_q      <= '0;
+      restart_q     <= '0;
+      loop_q        <= '0;
+      gen_q         <= '0;
+      post_valid_q  <= '0;
+      post_loop_q   <= '0;
+      post_sec_q    <= '0;
+      post_index_q  <= '0;
+      epoch_mod_q   <= '0;
+      visit_epoch_q <= '0;
+      epoch_q       <= '0;
+      age_q         <= '1;
+      sec_load_q    <= '0;
+      sec_index_q   <= '0;
     end else begin
       if (bus_q.valid) begin
         frame_q <= 1'b1;
@@ -179,7 +199,8 @@ module cph_corr_holdoff
         frame_q <= slot_q != LastSlot;
         slot_q  <= slot_q + 1'b1;
       end
-      sec_load_q <= {sec_load_q[2:0], expect_sec_load};
+      sec_load_q  <= {sec_load_q[2:0], expect_sec_load};
+      sec_index_q <= {sec_index_q[2:0], expect_index};
 
       for (int s = 0; s < NumSlots; s++) begin
         logic hit;
@@ -190,6 +211,10 @@ module cph_corr_holdoff
         if (rsp.valid && rsp.slot == slot_t'(s) && age_q[s] > 3'd5 &&
             !(hit && (cmd_op == ChanOpen || cmd_op == ChanClose))) begin
           epoch_q[s] <= rsp.wrap;
+          if (visit_epoch_q[s]) begin
+            epoch_mod_q[s] <= (epoch_mod_q[s] == sec_t'(SecPeriod - 1)) ? '0 :
+                epoch_mod_q[s] + 1'b1;
+          end
         end
         if (hit && (cmd_op == ChanOpen || cmd_op == ChanClose)) begin
           age_q[s] <= '0;
@@ -200,8 +225,10 @@ module cph_corr_holdoff
         host_post = post_valid_q[s] && !post_loop_q[s];
         if (visit && visit_slot == slot_t'(s)) begin
           restart_q[s] <= 1'b0;
+          visit_epoch_q[s] <= !restart_q[s] && epoch_q[s];
           if (restart_q[s]) begin
             epoch_q[s] <= 1'b0;
+            epoch_mod_q[s] <= '0;
           end
           if (expect_apply) begin
             post_valid_q[s] <= 1'b0;
@@ -228,6 +255,7 @@ module cph_corr_holdoff
               post_valid_q[s] <= 1'b1;
               post_loop_q[s]  <= 1'b0;
               post_sec_q[s]   <= cmd_sec_valid_i;
+              post_index_q[s] <= sec_index;
             end
             ChanLoopsOn: loop_q[s] <= 1'b1;
             ChanLoopsOff: begin
@@ -243,33 +271,50 @@ module cph_corr_holdoff
           post_valid_q[s] <= 1'b1;
           post_loop_q[s]  <= 1'b1;
           post_sec_q[s]   <= post_sec_valid_i;
+          post_index_q[s] <= sec_index;
         end
       end
     end
   end
 
   logic unused;
-  assign unused = ^{code_cfg, req.init, req.early_next, req.late_prev, req.sec_phase};
+  assign unused = ^{code_cfg, req.init, req.early_next, req.late_prev};
 
   // induction helpers, engine state against the reference
   logic                frame_matches;
+  logic                stages_distinct;
   logic [NumSlots-1:0] flags_match;
   logic [NumSlots-1:0] post_fields_match;
   logic [NumSlots-1:0] dump_select_legal;
   logic [NumSlots-1:0] epoch_matches;
+  logic [NumSlots-1:0] count_matches;
+  logic [NumSlots-1:0] post_index_stored;
 
   always_comb begin
     frame_matches = u_engine.frame_run_q == frame_q && u_engine.frame_slot_q == slot_q &&
         (!frame_q || (slot_q != '0 && slot_q <= LastSlot && gap_q == 4'(slot_q))) &&
         (!bus_q.valid || gap_q == '0);
+
+    // frames start nine or more cycles apart, so no slot is active in two stages
+    stages_distinct = 1'b1;
+    for (int j = 0; j < LastStage; j++) begin
+      for (int k = j + 1; k <= LastStage; k++) begin
+        if (u_engine.stage_active[j] && u_engine.stage_active[k] &&
+            u_engine.stage_slot[j] == u_engine.stage_slot[k]) begin
+          stages_distinct = 1'b0;
+        end
+      end
+    end
+
     for (int s = 0; s < NumSlots; s++) begin
       logic init_in_flight;
-      init_in_flight = u_engine.s1_q.init && u_engine.s1_q.slot == slot_t'(s) ||
-          u_engine.s2_q.init && u_engine.s2_q.slot == slot_t'(s) ||
-          u_engine.s3_q.init && u_engine.s3_q.slot == slot_t'(s) ||
-          u_engine.s4_q.init && u_engine.s4_q.slot == slot_t'(s) ||
-          u_engine.s5_q.init && u_engine.s5_q.slot == slot_t'(s) ||
-          u_engine.s6_q.init && u_engine.s6_q.slot == slot_t'(s);
+      init_in_flight =
+          u_engine.active_q[1] && u_engine.s1_q.init && u_engine.s1_q.slot == slot_t'(s) ||
+          u_engine.active_q[2] && u_engine.s2_q.init && u_engine.s2_q.slot == slot_t'(s) ||
+          u_engine.active_q[3] && u_engine.s3_q.init && u_engine.s3_q.slot == slot_t'(s) ||
+          u_engine.active_q[4] && u_engine.s4_q.init && u_engine.s4_q.slot == slot_t'(s) ||
+          u_engine.active_q[5] && u_engine.s5_q.init && u_engine.s5_q.slot == slot_t'(s) ||
+          u_engine.active_q[6] && u_engine.s6_q.init && u_engine.s6_q.slot == slot_t'(s);
       flags_match[s] = open[s] == enable_q[s] && u_engine.restart[s] == restart_q[s] &&
           loop_mode[s] == loop_q[s] && gen[s] == gen_q[s];
       post_fields_match[s] = !u_engine.pending[s].coh_valid &&
@@ -280,6 +325,14 @@ module cph_corr_holdoff
       // the restart visit clears the reference flag at once, the engine only at its commit
       epoch_matches[s] = u_engine.epoch_start_q[s] == epoch_q[s] || !enable_q[s] ||
           restart_q[s] || init_in_flight;
+      count_matches[s] = epoch_mod_q[s] < sec_t'(SecPeriod) &&
+          u_engine.epoch_mod_q[s] < sec_t'(SecPeriod) &&
+          (u_engine.epoch_mod_q[s] == epoch_mod_q[s] || !enable_q[s] || restart_q[s] ||
+          init_in_flight);
+      // the secondary index field is the low end of both update words
+      post_index_stored[s] = post_index_q[s] < sec_t'(SecPeriod) && (!post_valid_q[s] ||
+          post_index_q[s] == (post_loop_q[s] ? sec_t'(u_engine.u_cmd.u_loop_ram.mem_q[s]) :
+          sec_t'(u_engine.u_cmd.u_host_ram.mem_q[s])));
     end
   end
 
@@ -287,12 +340,17 @@ module cph_corr_holdoff
   `CPH_ASSERT(pending_matches, pending == post_valid_q)
   // the applied post reaches the code generator request of that visit
   `CPH_ASSERT(sec_load_matches, req.valid |-> req.sec_load == sec_load_q[3])
+  // a loop post loads its offset plus the count of its landing epoch, and a STEER its own index
+  `CPH_ASSERT(sec_index_matches, req.valid && req.sec_load |-> req.sec_phase == sec_index_q[3])
 
   `CPH_ASSERT(frame_in_step, frame_matches)
+  `CPH_ASSERT(one_stage_per_slot, stages_distinct)
   `CPH_ASSERT(slot_flags_match, &flags_match)
   `CPH_ASSERT(post_fields_in_step, &post_fields_match)
   `CPH_ASSERT(one_epoch_intervals, &dump_select_legal)
   `CPH_ASSERT(epoch_flags_match, &epoch_matches)
+  `CPH_ASSERT(epoch_counts_match, &count_matches)
+  `CPH_ASSERT(post_indices_stored, &post_index_stored)
 
 `ifdef FORMAL
   logic past_valid_q = 1'b0;
@@ -309,13 +367,19 @@ module cph_corr_holdoff
     if (past_valid_q && rst_ni) begin
       assert (pending == post_valid_q);
       assert (!req.valid || req.sec_load == sec_load_q[3]);
+      assert (!(req.valid && req.sec_load) || req.sec_phase == sec_index_q[3]);
       assert (frame_matches);
+      assert (stages_distinct);
       assert (&flags_match);
       assert (&post_fields_match);
       assert (&dump_select_legal);
       assert (&epoch_matches);
+      assert (&count_matches);
+      assert (&post_index_stored);
       cover (expect_apply && post_loop_q[visit_slot]);
       cover (expect_sec_load);
+      cover (expect_sec_load && post_loop_q[visit_slot] &&
+             expect_index < post_index_q[visit_slot]);
     end
   end
 `endif
