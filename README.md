@@ -250,7 +250,7 @@ RTL runs in parallel).
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | Three planted faults are waived, one of the engine's 36 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
 | Loops: a channel seeded from a dump at the long length has its smoothed values multiplied by L a second time (`dv/unit/loop` test_rehandover_at_long_length, expected failure) | LOOPS turned on while the channel already dumps at the long length (LOOPS off and on at 20 ms, or after a STEER that set the long length) seeds A from a long dump, and the first long dump after the seed still multiplies A, P and N by L and sets B to A / 2. In the test (eight C/A channels without `ctrl[4]` at 20 ms and 45 dB-Hz, LOOPS off and on at epoch 1,415) A grows to 18.9 to 23.3 times its value before the handover against a limit of 1.5. Over the 80 dumps that follow, the phase rms is 6.2 to 16.4 degrees against at most 1.75 (1.5 times the largest of a control run on the same noise, whose channels read 0.73 to 1.17), and the C/N0 blocks read 33.42 dB-Hz on average against 44.20 in the control, with no slip at static Doppler. The rescale should not apply when the seed dump's alignment already reports the long length. The RTL is not changed in this revision |
-| L5 NH20 sync needs a run of 20 dumps one epoch apart | a dump that the loops skip restarts the NH20 window, so an L5 channel with `ctrl[4]` whose dumps the loops skip more often than about once in 21 epochs does not reach NH20 sync (a review bench skipping one dump in 7 saw no sync in 3,700 epochs, one in 23 synced every channel). Skips at that rate need a sustained overload of the loops, which comes only from many loop channels with codes far shorter than 1 ms |
+| L5 NH20 sync needs a run of 20 dumps one epoch apart | a dump that the loops skip restarts the NH20 window, so an L5 channel with `ctrl[4]` whose dumps the loops skip more often than about once in 21 epochs does not reach NH20 sync (a review bench skipping one dump in 7 saw no sync in 3,700 epochs, one in 23 synced every channel). C/A bit sync likewise gains nothing from a dump whose predecessor was skipped: in `dv/top` test_sync_under_overload, fourteen channels tracking a 31-chip code left 837 of 4,606 dumps without an update and 8 of the 14 reached bit sync in the run, with no wrong bit phase. Skips at that rate need a sustained overload of the loops, which comes only from many loop channels with codes far shorter than 1 ms |
 | Anti-jam model: at J/N 20 dB the zero of one CW at reset does not converge within 1e-3 (`dv/aj/model` test_cw_zero_converges_at_reset, 2 cases at 0.5 and -18 MHz, expected failures) | the gradient noise of `mu_shift` 10 moves the zero up to 5.1e-3 from the tone, though the output stays within 0.5 dB of the noise |
 | Anti-jam model: every section's zero passes the bound of the reset values while it acquires a CW (`dv/aj/model` test_zero_stays_inside_bound_at_reset, 6 cases of J/N 20, 35 and 50 dB at 0.5 and -18 MHz, expected failures) | each section overshoots to \|z0\| = 1.04 to 1.06 while it acquires the tone, and sections 1 and 2 rest at 1.02 to 1.03 on the output of section 0, past the pole's limit that the specification says the bound keeps |
 | Anti-jam model: at J/N 50 dB one CW also engages section 1 for a while (`dv/aj/model` test_one_cw_engages_section_0_only_at_reset, 2 cases at 0.5 and -18 MHz, expected failures) | the input power estimate of section 1 still holds the removed tone when its dwell ends (input over output power 5.7 after 4,096 samples at `pow_shift` 10), so it engages 4,098 samples after section 0 and releases 4,097 samples later |
