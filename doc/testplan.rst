@@ -277,7 +277,7 @@ Scenarios
    * - A dropped or replaced seed post still brings a channel without sync to its long length, and a channel with sync handed over at 20 ms back to 1 ms and bit sync
      - ``loop::test_length_post_lost``
      - ``SyncLengthReposted`` (``cph_loop_sync``)
-   * - A channel without sync handed over again while it dumps at 20 ms keeps its amplitude, C/N0 and phase jitter against a control run on the same noise (expected failure on this revision)
+   * - A channel without sync handed over again while it dumps at 20 ms keeps its amplitude, C/N0 and phase jitter against a control run on the same noise
      - ``loop::test_rehandover_at_long_length``
      -
    * - Random hidden dumps, late and lost posts and gaps keep C/A long dumps on the bit edges and L5 dumps on the NH20 code, land the long length once, rescale at the first long dump taken and keep C/N0 blocks of the dumps that span the long length

@@ -176,6 +176,7 @@ module cph_loop_core
   logic [7:0] length_in_effect;
   logic restart_block;
   logic nh_in_effect;
+  logic sync_pending;
 
   // epochs since the last processed dump, saturated
   assign epoch_gap = epoch_i - state_i.last_epoch;
@@ -187,6 +188,7 @@ module cph_loop_core
   assign nh_in_effect = state_i.sec_sync && dump_offset == state_i.sec_target;
 
   assign length_in_effect = state_i.long_sums ? coh_epochs(coh_target) : 8'd1;
+  assign sync_pending = sync_enable && (sig == SigCa || sig == SigL5);
   assign restart_block = rescale_q && step == CoreSquare && issue == 3'd0;
 
   // helpers
@@ -487,9 +489,12 @@ module cph_loop_core
         end
       end
 
-      // seed of the discriminator history
+      // Seed of the discriminator history. A seed dump taken at the long length already holds L
+      // epochs of sums, so its values stand as long ones and the next long dump does not raise
+      // them again.
       CoreSeedSet: begin
-        st_q.long_sums <= 1'b0;
+        st_q.long_sums <= !sync_pending && coh_target != Coh1 && align_i.coh == coh_target &&
+            align_i.epochs > 5'd1;
         st_q.amp <= amp_seed_q;
         // quadrature starts at the lock threshold, so a channel handed over in lock is
         // declared locked within a few dumps and one that is not stays with the FLL

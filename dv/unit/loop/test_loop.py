@@ -1507,9 +1507,7 @@ async def rehandover_run(dut, again):
     return ok, figures, words
 
 
-# Known failure: the first long dump after the seed rescales A, B, P and N although the seed dump
-# already spanned the long length (see the README's known issues).
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_rehandover_at_long_length(dut):
     """C/A channels without ctrl[4] handed over again (LOOPS off and on) while they dump at 20 ms
     keep their amplitude, C/N0 and phase jitter, against a control run without the handover."""
@@ -1538,8 +1536,6 @@ async def test_rehandover_at_long_length(dut):
                           f"epoch {handover}, {f['slips']} slips, phase lock {f['lock']}")
     if not abs(control_cn0 - SEED_LOST_CN0) <= CONTROL_CN0_LIMIT:
         faults.append(f"mean C/N0 {control_cn0:.2f} dB-Hz")
-    # A failing control raises an error rather than an assertion, so that expect_fail does not
-    # count it as the known failure.
     if faults:
         raise RuntimeError("control run: " + "; ".join(faults))
 
