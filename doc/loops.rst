@@ -415,9 +415,9 @@ long length and an interval of more than one epoch is used, A is therefore multi
 detector as it was), P is multiplied by L^2 and N by L, and the C/N0 block restarts. Without this
 the discriminator gains would stay L times (PLL) and L^2 times (DLL) too high until the smoothing
 caught up, which slips the carrier at 20 ms. A first dump shorter than L epochs only sees its error
-scaled down for that one update. A channel seeded from a dump that already reports the long length
-and more than one epoch, with synchronization not pending, holds values of the long length from
-the seed on, so none of them is rescaled.
+scaled down for that one update. A channel seeded from a dump that reports the long length and spans
+all L epochs of it, with synchronization not pending, holds values of the long length from the
+seed on, so none of them is rescaled.
 
 The z-domain design keeps its gain margins as long as BnT stays small. Firmware may program the
 following bandwidths, which are the limits that the loop testbench checks for gain margin and, at

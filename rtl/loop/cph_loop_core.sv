@@ -489,12 +489,11 @@ module cph_loop_core
         end
       end
 
-      // Seed of the discriminator history. A seed dump taken at the long length already holds L
-      // epochs of sums, so its values stand as long ones and the next long dump does not raise
-      // them again.
+      // Seed of the discriminator history. A seed dump that spans the whole long length holds
+      // L epochs of sums, so its values stand as long ones and no later dump raises them again.
       CoreSeedSet: begin
         st_q.long_sums <= !sync_pending && coh_target != Coh1 && align_i.coh == coh_target &&
-            align_i.epochs > 5'd1;
+            {3'd0, align_i.epochs} == coh_epochs(coh_target);
         st_q.amp <= amp_seed_q;
         // quadrature starts at the lock threshold, so a channel handed over in lock is
         // declared locked within a few dumps and one that is not stays with the FLL
