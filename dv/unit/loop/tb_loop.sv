@@ -45,6 +45,8 @@ module tb_loop;
   int steer_on;
   int steer_carr_delta;
   int steer_code_delta;
+  // coherent length code that the STEER at the start also sets, none when zero
+  int steer_coh;
   int hook_kind;
   int hook_ch;
   int hook_epoch;
@@ -303,7 +305,9 @@ module tb_loop;
   // LOOPS commands bump the generation, and LOOPS off drops a pending loop post, as the
   // correlator does
   always @(posedge clk) begin
-    if (cfg_valid) begin
+    if (!rst_n) begin
+      loop_mode <= '0;
+    end else if (cfg_valid) begin
       gen[cfg_chan] <= gen[cfg_chan] + 1'b1;
       loop_mode[cfg_chan] <= cfg.ctrl[0];
       if (cfg.ctrl[0]) begin
@@ -737,7 +741,8 @@ module tb_loop;
         pend[ch].carr_fcw = carr_fcw[ch] + 32'(steer_carr_delta);
         pend[ch].code_fcw = code_fcw[ch] + 32'(steer_code_delta);
         pend[ch].sec_valid = 1'b0;
-        pend[ch].coh_valid = 1'b0;
+        pend[ch].coh_valid = steer_coh != 0;
+        pend[ch].coh = coh_e'(steer_coh);
         freq_true[ch] = fcw_hz(pend[ch].carr_fcw) + real'(dopp_offset_mhz) / 1000.0;
       end else begin
         pend_valid[ch] = 1'b0;
@@ -800,7 +805,8 @@ module tb_loop;
               applied_sec = j_of[ch];
             end
             if (pend[ch].coh_valid) begin
-              if (pend[ch].coh != Coh1 && pend[ch].coh != coh_e'(cfg_saved[ch].ctrl[7:5])) begin
+              if (pend_loop[ch] && pend[ch].coh != Coh1 &&
+                  pend[ch].coh != coh_e'(cfg_saved[ch].ctrl[7:5])) begin
                 bad_coh++;
               end
               coh_now[ch] = pend[ch].coh;

@@ -111,9 +111,9 @@ def settings(dut, data_seed, **kw):
                     dopp_start_mhz=-3000000, dopp_offset_mhz=0, dopp_fine_nhz=0,
                     dopp_rate_mhz=0, code_offset_milli=0, phase_offset_milli=0, data_on=0,
                     l5_data_on=0, nh_on=0, nh_base=0, bit_base=0, steer_on=0,
-                    steer_carr_delta=0, steer_code_delta=0, hook_kind=0, hook_ch=0, hook_epoch=0,
-                    hook_delay=0, hook_steer_delta=0, record_on=0, stress_ch=-1, stress_period=1,
-                    skip_period=0, skip_long=0, idle_limit=IDLE_CYCLES, port_free=0)
+                    steer_carr_delta=0, steer_code_delta=0, steer_coh=0, hook_kind=0, hook_ch=0,
+                    hook_epoch=0, hook_delay=0, hook_steer_delta=0, record_on=0, stress_ch=-1,
+                    stress_period=1, skip_period=0, skip_long=0, idle_limit=IDLE_CYCLES, port_free=0)
     defaults.update(kw)
     for name, value in defaults.items():
         getattr(dut, name).value = value
@@ -1363,10 +1363,14 @@ async def unsynced_seed_lost(dut, sig, coh_ms, seed):
     return [f"{name} at {coh_ms} ms, {problem}" for problem in problems]
 
 
-async def loops_off_on(dut, epoch, channels, ctrl, coefs):
-    """LOOPS off and on again for the channels once the run reaches the epoch."""
+async def wait_epoch(dut, epoch):
     while int(dut.epoch_now.value) < epoch:
         await FallingEdge(dut.clk)
+
+
+async def loops_off_on(dut, epoch, channels, ctrl, coefs):
+    """LOOPS off and on again for the channels once the run reaches the epoch."""
+    await wait_epoch(dut, epoch)
     await configure(dut, channels, ctrl & ~1, coefs)
     await configure(dut, channels, ctrl, coefs)
 
@@ -1432,7 +1436,8 @@ async def test_length_post_lost(dut):
 
 
 # Handover again at the long length. A channel without ctrl[4] is seeded from a dump that already
-# spans 20 ms, so its smoothed amplitude, prompt power and noise already hold 20 ms values.
+# spans 20 ms, so its smoothed amplitude, prompt power and noise already hold 20 ms values. The
+# same holds for a channel that a STEER put at 20 ms before its first LOOPS.
 REHANDOVER_SEED = 960
 REHANDOVER_EPOCHS = 3000
 REHANDOVER_CHANNELS = 8
@@ -1443,19 +1448,31 @@ CN0_FROM_CONTROL = 1.5
 PHASE_FACTOR = 1.5
 # mean C/N0 of the control run against the truth
 CONTROL_CN0_LIMIT = 1.5
+# seeded amplitude against the magnitude of the scaled prompt of the seed dump
+SEED_AMP_TOLERANCE = 0.01
 
 
-def rehandover_figures(dut, rows, ch, handover):
-    """Figures of one channel around the handover epoch: the amplitude after the last dump taken
-    before it, the amplitudes after the dumps taken after it, the C/N0 reported by the blocks that
-    end after it, and the phase rms (degrees, about the mean) and slips of the dumps after it."""
+def rehandover_figures(dut, rows, ch, handover, ctrl, steered=False):
+    """Figures of one channel around the handover epoch: the amplitude after the first dump taken
+    after it and the magnitude of that dump's scaled prompt (16.8), the epochs that dump spans and
+    the dump lengths from there on, the amplitudes after the later dumps against a reference, the
+    C/N0 reported by the blocks that end after the handover, and the phase rms (degrees, about the
+    mean) and slips of the dumps after it. The reference is the amplitude after the last dump taken
+    before the handover, or with `steered`, for a channel that was not in loop mode before it, the
+    amplitude after the first dump taken after it."""
     status = status_fields(dut, ch)
 
     # the state after the dump of epoch k is recorded with epoch k + 1
     taken = processed(rows)
     taken = taken[taken < len(rows)]
-    before = rows[taken[taken < handover][-1], rec.AMP]
-    after = rows[taken[taken > handover], rec.AMP]
+    later = taken[taken > handover]
+    first = later[0]
+    if steered:
+        before, later = rows[first, rec.AMP], later[1:]
+    else:
+        before = rows[taken[taken < handover][-1], rec.AMP]
+    after = rows[later, rec.AMP]
+    prompt = 256.0 * abs(scaled_prompts(rows[first - 1:first], ctrl)[0])
 
     # a block report is a change of the status C/N0 to a value other than zero
     cn0 = np.append((rows[handover:, rec.STATUS].astype(np.int64) & 0xFFFF) / 256.0, status["cn0"])
@@ -1467,58 +1484,68 @@ def rehandover_figures(dut, rows, ch, handover):
     phase = rec.interval_means(rows[:, rec.PHASE], ends)
     rms = float(np.sqrt(np.mean((phase - phase.mean()) ** 2))) * 360.0
     return dict(before=before, low=after.min() / before, high=after.max() / before,
+                first=rows[first, rec.AMP], prompt=prompt,
+                span=int(first - dumps[dumps < first][-1]),
+                lengths=sorted(set(rows[first - 1:, rec.LENGTH].astype(int))),
                 reports=reports, rms=rms, dumps=len(phase), slips=rec.slips(phase),
                 lock=status["phase_lock"])
 
 
-async def rehandover_run(dut, again):
-    """Eight C/A channels without ctrl[4] at 20 ms and 45 dB-Hz, with LOOPS off and on at the
-    handover epoch when `again` is set. Returns the harness result, the figures of each channel and
-    the loop words."""
+async def rehandover_run(dut, mode):
+    """Eight C/A channels without ctrl[4] at 20 ms and 45 dB-Hz, in loop mode from the start
+    ("control"), with LOOPS off and on at the handover epoch ("handover"), or put at 20 ms by a
+    STEER at the start and handed to the loops by LOOPS at the handover epoch ("steer"). Returns
+    the harness result, the figures of each channel and the loop words."""
     channels = REHANDOVER_CHANNELS
     period = REHANDOVER_COH_MS * 1e-3
+    steered = mode == "steer"
     await reset(dut)
     write_noise(REHANDOVER_SEED, REHANDOVER_EPOCHS, channels=channels)
     settings(dut, REHANDOVER_SEED, epochs=REHANDOVER_EPOCHS, channels=channels, sig_mode=lc.SIG_CA,
-             amplitude_milli=int(amplitude(SEED_LOST_CN0) * 1000), record_on=1)
+             amplitude_milli=int(amplitude(SEED_LOST_CN0) * 1000), record_on=1,
+             steer_on=int(steered), steer_coh=lc.COH_CODES[REHANDOVER_COH_MS] if steered else 0)
     await load_noise(dut)
-    words = await loops_on(dut, lc.SIG_CA, channels=range(channels), pll_bn=0.2 / period,
-                           fll_bn=0.1 / period, dll_bn=0.05 / period, coh_ms=REHANDOVER_COH_MS,
-                           block_shift=5)
+    words = lc.loops(0.2 / period, 0.1 / period, 0.05 / period, REHANDOVER_COH_MS, sig=lc.SIG_CA,
+                     block_shift=5)
+    if not steered:
+        await configure(dut, range(channels), *words)
 
     # The epoch count holds the end of the run before until this run starts, so the handover waits
     # for it to start again.
     async def handover():
         while int(dut.epoch_now.value) >= HANDOVER_EPOCH:
             await FallingEdge(dut.clk)
-        await loops_off_on(dut, HANDOVER_EPOCH, range(channels), *words)
+        if steered:
+            await wait_epoch(dut, HANDOVER_EPOCH)
+            await configure(dut, range(channels), *words)
+        else:
+            await loops_off_on(dut, HANDOVER_EPOCH, range(channels), *words)
 
-    if again:
+    if mode != "control":
         cocotb.start_soon(handover())
     ok, records = await finish_run(dut, REHANDOVER_EPOCHS, channels)
-    figures = [rehandover_figures(dut, records[:, ch], ch, HANDOVER_EPOCH) for ch in range(channels)]
-    name = "handover" if again else "control"
+    figures = [rehandover_figures(dut, records[:, ch], ch, HANDOVER_EPOCH, words[0], steered)
+               for ch in range(channels)]
+    reference = "after the seed" if steered else "before"
     for ch, f in enumerate(figures):
         reports = ", ".join(f"{value:.2f}" for value in f["reports"])
-        dut._log.info(f"{name} ch {ch}: A {f['before'] / 256:.0f} before, {f['low']:.3f} to "
+        dut._log.info(f"{mode} ch {ch}: A {f['before'] / 256:.0f} {reference}, {f['low']:.3f} to "
                       f"{f['high']:.3f} of it after, C/N0 blocks {reports} dB-Hz, phase rms "
                       f"{f['rms']:.2f} deg over {f['dumps']} dumps, {f['slips']} slips, "
                       f"phase lock {f['lock']}")
     return ok, figures, words
 
 
-@cocotb.test()
-async def test_rehandover_at_long_length(dut):
-    """C/A channels without ctrl[4] handed over again (LOOPS off and on) while they dump at 20 ms
-    keep their amplitude, C/N0 and phase jitter, against a control run without the handover."""
+def mean_cn0(figures):
+    return float(np.mean([value for f in figures for value in f["reports"]]))
+
+
+async def rehandover_control(dut):
+    """Control run without a handover, which must keep its amplitude, lock without a slip and read
+    the true C/N0. Returns its figures and its mean C/N0."""
     log = dut._log
     handover = HANDOVER_EPOCH
-
-    def mean_cn0(figures):
-        return float(np.mean([value for f in figures for value in f["reports"]]))
-
-    # control run without the handover
-    ok, control, words = await rehandover_run(dut, False)
+    ok, control, words = await rehandover_run(dut, "control")
     control_cn0 = mean_cn0(control)
     gains = lc.word_gains(*words, REHANDOVER_COH_MS)
     response = lc.loop_response(lc.pll_filter(*gains["pll"]), 4000)
@@ -1538,12 +1565,27 @@ async def test_rehandover_at_long_length(dut):
         faults.append(f"mean C/N0 {control_cn0:.2f} dB-Hz")
     if faults:
         raise RuntimeError("control run: " + "; ".join(faults))
+    return control, control_cn0
+
+
+def jitter_faults(figures, phase_limit, phase_floor=0.0):
+    return [f"ch {ch}: phase rms {f['rms']:.2f} deg, {f['slips']} slips, phase lock {f['lock']}"
+            for ch, f in enumerate(figures)
+            if not phase_floor <= f["rms"] <= phase_limit or f["slips"] or not f["lock"]]
+
+
+@cocotb.test()
+async def test_rehandover_at_long_length(dut):
+    """C/A channels without ctrl[4] handed over again (LOOPS off and on) while they dump at 20 ms
+    keep their amplitude, C/N0 and phase jitter, against a control run without the handover."""
+    log = dut._log
+    control, control_cn0 = await rehandover_control(dut)
 
     # LOOPS off and on at the handover epoch, on the same noise
-    ok, again, _ = await rehandover_run(dut, True)
+    ok, again, _ = await rehandover_run(dut, "handover")
     if not ok:
         raise RuntimeError("harness of the run handed over again")
-    phase_limit = PHASE_FACTOR * max(rms)
+    phase_limit = PHASE_FACTOR * max(f["rms"] for f in control)
     again_cn0 = mean_cn0(again)
     log.info(f"limits: A within {1 / AMP_FACTOR:.3f} to {AMP_FACTOR} of its value before the "
              f"handover, mean C/N0 within {CN0_FROM_CONTROL} dB of the control's {control_cn0:.2f} "
@@ -1554,12 +1596,63 @@ async def test_rehandover_at_long_length(dut):
         if f["low"] < 1 / AMP_FACTOR or f["high"] > AMP_FACTOR:
             problems.append(f"ch {ch}: A {f['low']:.3f} to {f['high']:.3f} of its value before "
                             f"the handover")
-        if f["rms"] > phase_limit or f["slips"] or not f["lock"]:
-            problems.append(f"ch {ch}: phase rms {f['rms']:.2f} deg, {f['slips']} slips, phase "
-                            f"lock {f['lock']}")
+    problems += jitter_faults(again, phase_limit)
     if not abs(again_cn0 - control_cn0) <= CN0_FROM_CONTROL:
         problems.append(f"mean C/N0 {again_cn0:.2f} dB-Hz after the handover, control "
                         f"{control_cn0:.2f} dB-Hz")
+    for problem in problems:
+        log.error(problem)
+    assert not problems
+
+
+@cocotb.test()
+async def test_seed_after_long_steer(dut):
+    """C/A channels without ctrl[4] that a STEER put at 20 ms before their first LOOPS keep the
+    amplitude seeded from a 20 ms dump, and read the C/N0 and phase jitter of a control run on the
+    same noise."""
+    log = dut._log
+    coh_ms = REHANDOVER_COH_MS
+    control, control_cn0 = await rehandover_control(dut)
+
+    # STEER to 20 ms at the start, first LOOPS at the handover epoch, on the same noise
+    ok, steered, _ = await rehandover_run(dut, "steer")
+    if not ok:
+        raise RuntimeError("harness of the steered run")
+    # An amplitude raised by L a second time lowers the PLL gain by L, which at a static Doppler
+    # shows as too little jitter rather than a slip, so the rms has a floor as well.
+    phase_limit = PHASE_FACTOR * max(f["rms"] for f in control)
+    phase_floor = min(f["rms"] for f in control) / PHASE_FACTOR
+    steered_cn0 = mean_cn0(steered)
+    seeded = [f["first"] / f["prompt"] for f in steered]
+    against = [f["first"] / c["first"] for f, c in zip(steered, control)]
+    log.info(f"steer: seeded A {min(seeded):.4f} to {max(seeded):.4f} of the seed prompt "
+             f"magnitude, {min(against):.3f} to {max(against):.3f} of the control's A, then "
+             f"{min(f['low'] for f in steered):.3f} to {max(f['high'] for f in steered):.3f} of "
+             f"the seeded A, mean C/N0 {steered_cn0:.2f} dB-Hz (control {control_cn0:.2f}, truth "
+             f"{SEED_LOST_CN0}), phase rms {min(f['rms'] for f in steered):.2f} to "
+             f"{max(f['rms'] for f in steered):.2f} deg")
+    log.info(f"limits: seeded A within {SEED_AMP_TOLERANCE:.0%} of the seed prompt magnitude and "
+             f"within {1 / AMP_FACTOR:.3f} to {AMP_FACTOR} of the control's A, later A within "
+             f"{1 / AMP_FACTOR:.3f} to {AMP_FACTOR} of the seeded A, mean C/N0 within "
+             f"{CN0_FROM_CONTROL} dB of the control and {CONTROL_CN0_LIMIT} dB of the truth, phase "
+             f"rms {phase_floor:.2f} to {phase_limit:.2f} deg (the control's smallest over "
+             f"{PHASE_FACTOR} to its largest times {PHASE_FACTOR}), no slip and phase lock")
+    problems = []
+    for ch, f in enumerate(steered):
+        if f["span"] != coh_ms or f["lengths"] != [coh_ms]:
+            problems.append(f"ch {ch}: seed dump spans {f['span']} epochs, lengths {f['lengths']} "
+                            f"from it on")
+        if (abs(seeded[ch] - 1) > SEED_AMP_TOLERANCE
+                or not 1 / AMP_FACTOR <= against[ch] <= AMP_FACTOR):
+            problems.append(f"ch {ch}: seeded A {f['first'] / 256:.1f}, prompt magnitude "
+                            f"{f['prompt'] / 256:.1f}, control {control[ch]['first'] / 256:.1f}")
+        if f["low"] < 1 / AMP_FACTOR or f["high"] > AMP_FACTOR:
+            problems.append(f"ch {ch}: A {f['low']:.3f} to {f['high']:.3f} of its seeded value")
+    problems += jitter_faults(steered, phase_limit, phase_floor)
+    if (not abs(steered_cn0 - control_cn0) <= CN0_FROM_CONTROL
+            or not abs(steered_cn0 - SEED_LOST_CN0) <= CONTROL_CN0_LIMIT):
+        problems.append(f"mean C/N0 {steered_cn0:.2f} dB-Hz after the seed, control "
+                        f"{control_cn0:.2f} dB-Hz, truth {SEED_LOST_CN0}")
     for problem in problems:
         log.error(problem)
     assert not problems
