@@ -597,7 +597,9 @@ before it lands. It can also hide a channel's dumps from the loops for a window 
 from the start of the run or from the epoch at which the channel's first post of the long length or
 of a secondary phase becomes pending. Finally it can lose the seed post, the first post of the
 long length or any post at a set rate, which is then dropped or replaced by the channel's next
-post, and it can hide any dump after the seed at a set rate. Eight tests use these settings.
+post, and it can hide any dump after the seed at a set rate. A run can also start with a STEER on
+every channel that sets a coherent length, so that a channel dumps at the long length before its
+first LOOPS. Nine tests use these settings.
 
 .. list-table::
    :header-rows: 1
@@ -647,6 +649,15 @@ post, and it can hide any dump after the seed at a set rate. Eight tests use the
        off and on at epoch 1,415) and lose their seed post in the same ways. Their length must go
        back to 1 ms, and they must reach the true ``bit_phase`` and 20 ms again with the dumps on
        the bit edges
+   * - ``test_seed_after_long_steer``
+     - eight C/A channels with ``ctrl[4]`` clear at 45 dB-Hz, which a STEER at the start puts at
+       20 ms and LOOPS hands to the loops at epoch 1,415, so that the seed dump spans 20 epochs.
+       The seeded amplitude must lie within 1% of the magnitude of the seed dump's scaled prompt
+       and within a factor of 1.5 of the amplitude of a control run on the same noise, whose
+       channels are in loop mode from the start. Over the dumps that follow up to epoch 3,000 the
+       amplitude must stay within a factor of 1.5 of its seeded value, the mean C/N0 within 1.5 dB
+       of the control and of the truth, and the phase rms between the control's smallest divided
+       by 1.5 and its largest times 1.5, with lock and no slip
    * - ``test_random_skips_keep_alignment``
      - two runs of 24 C/A channels (six each at 20, 10, 5 and 2 ms, 2,000 epochs) and two of 12
        L5 channels (six each at 10 and 20 ms, 2,600 epochs) at 40 dB-Hz. Each channel draws from

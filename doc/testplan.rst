@@ -280,6 +280,9 @@ Scenarios
    * - A channel without sync handed over again while it dumps at 20 ms keeps its amplitude, C/N0 and phase jitter against a control run on the same noise
      - ``loop::test_rehandover_at_long_length``
      -
+   * - A channel without sync that a STEER put at 20 ms before its first LOOPS keeps the amplitude seeded from a 20 ms dump, and its C/N0 and phase jitter match a control run on the same noise
+     - ``loop::test_seed_after_long_steer``
+     -
    * - Random hidden dumps, late and lost posts and gaps keep C/A long dumps on the bit edges and L5 dumps on the NH20 code, land the long length once, rescale at the first long dump taken and keep C/N0 blocks of the dumps that span the long length
      - ``loop::test_random_skips_keep_alignment``
      -
