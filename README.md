@@ -102,9 +102,9 @@ folder where the row says `all`), and the rows share the compiled Verilator runt
 a file in `dv/mutants/equiv` is proved equivalent by yosys-abc `dsec` on both sides of the unit from
 any common power-up state.
 
-One `.ci/run` of this revision from a fresh clone with an empty HOME took 45 minutes (2,675 s) on
-eight cores: 364 tests passed with 19 expected failures, every proof passed, and the 60 planted
-faults took 441 s. Two layout runs kept the machine busy beside it.
+One `.ci/run` of this revision's code from a fresh clone with an empty HOME took 49 minutes on
+eight cores: 378 tests passed with 19 expected failures, every proof passed, and the 66 planted
+fault rows took 242 s. A layout and the full-size synthesis ran beside it.
 
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
@@ -115,9 +115,8 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 Release 1.0 is not claimed yet. The block has every feature of the specification. A release needs a
 passing layout of every unit from one config and SDC, a pass of `make sta-top` on those layouts,
 which times the paths between the units, and a gate-level pass of the reduced netlist. On this
-revision every unit but `cph_corr` has a passing layout. The layout of `cph_corr` failed its final
-power-grid check, so `make sta-top` has not run, and the gate-level run of the netlist is of the
-revision before the mend of R26 (see known issues).
+revision every unit has a passing layout, the gate-level run passes and the full-size synthesis
+ran, but `make sta-top` fails hold at WC by 3.3 ps on a top-level input port (see known issues).
 
 ## Measured results
 
@@ -133,17 +132,17 @@ revision before the mend of R26 (see known issues).
 | search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
 | detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
-| synthesis, default build | 360 MHz at the slow corner | on the revision before the mend of R26, which changed `cph_corr` and `cph_loop`: 407,595 cells, 89,534 µm², 81,434 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -463.0 ps at WC on the unbuffered fanout of a command flop of the host into the snapshot register of engine 2 (-363.8 ps at macro pins), +797.9 ps after `repair_design` (+1,185.3 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
+| synthesis, default build | 360 MHz at the slow corner | 409,770 cells, 89,880 µm², 81,752 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -337.1 ps at WC on the unbuffered fanout of a command flop of the host into the write data of a mailbox macro of engine 3, +797.9 ps after `repair_design` (+1,123.4 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,339 cells, 0 unrouted nets, 0 DRC violations, setup slack +819.8 ps (WC) and +1,396.8 ps (BC), hold slack +47.4 ps (WC) and +22.8 ps (BC) | `make pnr` (`pnr-cph_code`) |
-| layout, `cph_fe` | same | 44,399 cells, 0 unrouted nets, 0 DRC violations, setup slack +585.2 ps (WC) and +716.0 ps (BC), hold slack +59.4 ps (WC) and +17.6 ps (BC); detailed routing took 57 minutes at five threads and peaked at 14.9 GB | `make pnr` (`pnr-cph_fe`) |
-| layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`) on the third attempt; the first, at the block's 30 ps, missed hold by 15.0 ps at BC on the write data of the snapshot macros, and the second, at 70 ps, reached the hold buffer limit in clock-tree synthesis | `make pnr` (`pnr-cph_acq`) |
+| layout, `cph_fe` | same | 44,399 cells, 0 unrouted nets, 0 DRC violations, setup slack +585.2 ps (WC) and +716.0 ps (BC), hold slack +59.4 ps (WC) and +17.6 ps (BC); detailed routing took 41 minutes at six threads and peaked at 15.0 GB | `make pnr` (`pnr-cph_fe`) |
+| layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`); detailed routing took 26 minutes at four threads and peaked at 11.2 GB | `make pnr` (`pnr-cph_acq`) |
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
-| layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC) | `make pnr` (`pnr-cph_host`) |
-| layout, `cph_loop` at one engine | same | 31,835 cells, 0 unrouted nets, 0 DRC violations, setup slack +503.6 ps (WC) and +845.4 ps (BC), hold slack +59.0 ps (WC) and +23.6 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`), which an earlier revision needed because the block's 2 um left a channel too narrow for the power straps (PDN-0179); detailed routing took 49 minutes at six threads and peaked at 12.9 GB | `make pnr` (`pnr-cph_loop`) |
-| layout, `cph_corr` at one engine | same | failed on this revision: detailed routing ended with 0 violations (31 minutes at six threads, 17.0 GB), but the final report's power-grid check found 565 cells in a pocket about 3 by 20 um (x 125.8 to 129.1 um, y 150.9 to 170.9 um of a 174.6 um die) without a connection to VDD (PSM-0069), at 30% utilization with a 4 um macro halo (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`); no timing figure of the run is a result | `make pnr` (`pnr-cph_corr`) |
-| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | not run, because `cph_corr` has no passing layout of this revision | `make sta-top` |
-| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (3,441 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (902 s), on the reduced netlist (162,796 cells) of the revision before the mend of R26; the RTL form of this revision with unwritten words unknown passes (95 s) | `make gate`, `make gate-rtl` |
-| coverage | 90% of lines and branches, every cover point of the test plans | 99.5% of lines and 98.7% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
+| layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC); detailed routing took 24 minutes at two threads and peaked at 4.6 GB | `make pnr` (`pnr-cph_host`) |
+| layout, `cph_loop` at one engine | same | 31,689 cells, 0 unrouted nets, 0 DRC violations, setup slack +516.2 ps (WC) and +833.2 ps (BC), hold slack +56.4 ps (WC) and +23.0 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`); detailed routing took 36 minutes at six threads and peaked at 13.0 GB | `make pnr` (`pnr-cph_loop`) |
+| layout, `cph_corr` at one engine | same | 38,332 cells, 0 unrouted nets, 0 DRC violations, setup slack +451.4 ps (WC) and +1,249.2 ps (BC), hold slack +56.9 ps (WC) and +9.2 ps (BC), at 30% utilization with a macro halo of 4.5 um (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`); detailed routing took 30 minutes at six threads and peaked at 17.7 GB | `make pnr` (`pnr-cph_corr`) |
+| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | failed at WC: setup slack +585.9 ps (+647.5 ps across units), hold slack -3.3 ps on the input port `sample_strobe_i` into `cph_fe` (+56.6 ps across units); passed at BC with setup +715.2 ps (+1,352.3 ps across units) and hold +8.3 ps (+69.6 ps across units) | `make sta-top` |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (2,652 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (538 s), on the reduced netlist (162,454 cells) synthesized from 301be51, whose RTL is this revision's; the RTL form of this revision with unwritten words unknown passes (87 s) | `make gate`, `make gate-rtl` |
+| coverage | 90% of lines and branches, every cover point of the test plans | 99.6% of lines and 99.0% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30 drawn and 6 placed in the correlator's alignment logic, at most two waived | 33 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 431 s inside the CI run | `make mutants` |
 
@@ -159,33 +158,33 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 | 47 | 0.973 / 0.996 | 0.00302 / 0.00322 | 1.006 / 0.991 | 0.00308 / 0.00322 |
 | 50 | 0.693 / 0.703 | 0.00232 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
 
-The layouts of `cph_code`, `cph_fe` and `cph_meas` ran from the commit before the mend of R26. Their
-elaborated RTL is the same as this revision's (yosys `read_slang`, compared without source
-attributes), and so is that of `cph_loop` and `cph_corr` between their layout runs and this revision.
+The seven layouts ran in one build tree from commits e988bbe, 9b33716 and 301be51, whose RTL
+differs from this revision's only in `rtl/loop/cph_loop_core.sv`. Only `cph_loop` contains that
+file, and its layout ran from 301be51, whose RTL is this revision's. `cph_code`, `cph_corr` and
+`cph_host` were synthesized from e988bbe, and `cph_fe`, `cph_acq` and `cph_meas` from 9b33716.
 
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
 
-Cells and area per unit of the full-size default build (`make synth` on the revision before the mend
-of R26, the units
-kept as hierarchy, `cph_code` counted apart from the rest of `cph_corr`). Before the slot state,
-sums, mailbox, snapshot banks and loop configuration moved into register files the same build was
-818,578 cells and 126,467 µm².
+Cells and area per unit of the full-size default build (`make synth` from 301be51, whose RTL is
+this revision's, the units kept as hierarchy, `cph_code` counted apart from the rest of `cph_corr`).
+Before the slot state, sums, mailbox, snapshot banks and loop configuration moved into register files
+the same build was 818,578 cells and 126,467 µm².
 
 | unit | cells | area (µm²) |
 |---|---|---|
-| `cph_corr` (four engines, without their code generators) | 71,129 | 30,397 |
-| `cph_acq` (256 correlators) | 205,834 | 35,275 |
-| `cph_loop` | 32,712 | 7,847 |
-| `cph_meas` | 15,763 | 4,364 |
+| `cph_corr` (four engines, without their code generators) | 74,616 | 30,818 |
+| `cph_acq` (256 correlators) | 204,361 | 35,183 |
+| `cph_loop` | 32,833 | 7,851 |
+| `cph_meas` | 15,835 | 4,369 |
 | `cph_fe` | 38,282 | 5,430 |
-| `cph_code` (four generators) | 31,202 | 4,480 |
-| `cph_host` | 12,600 | 1,735 |
+| `cph_code` (four generators) | 31,036 | 4,473 |
+| `cph_host` | 12,734 | 1,750 |
 | top-level glue | 73 | 6 |
-| total | 407,595 | 89,534 |
+| total | 409,770 | 89,880 |
 
 The layout takes units one at a time because the whole block does not fit one layout run: even at
-one engine and 32 correlators it is 162,796 cells (`make synth-reduced`). `make pnr` lays out every unit
+one engine and 32 correlators it is 162,454 cells (`make synth-reduced`). `make pnr` lays out every unit
 from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), each at the parameters of its
 instance in a top of one engine and eight acquisition correlators. Every port but `time_mark_i` has
 input and output delays of 30% of the period (maximum) and 2% (minimum), counted from the clock at
@@ -241,15 +240,14 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `cph_corr` has no passing layout of this revision | the mend of R26 added the alignment fields and two 5-bit counters per slot to the engine. The first layout of this revision routed without a violation but failed the power-grid check of the final report (PSM-0069): 565 cells in a strip about 3 um wide and 20 um tall near the top of the core (x 125.8 to 129.1 um, y 150.9 to 170.9 um) have no VDD connection. The layout of the revision before the mend passed with the same settings after a wider macro halo mended a strap channel, so the next attempt starts from the halo |
-| `make sta-top` has not run | it needs a passing layout of every unit of this revision in one build tree; its mechanics were checked only on the synthesized unit netlists with ideal clocks, where the unbuffered reset and enable nets give large negative setup slack, so no figure of that run is a result |
-| `make synth` and `make gate` are of the revision before the mend of R26 | the mend changed `cph_corr` and `cph_loop`. Both have passing layouts of this revision and `make gate-rtl` passes on it, but the full-size synthesis and the gate-level run of the reduced netlist (about an hour in Icarus) did not run on it, because the layouts of this revision held the machine's memory |
+| `make sta-top` fails hold at WC by 3.3 ps on `sample_strobe_i` into `cph_fe` | the port delays count from the clock at the first register that the timer lists. In the `cph_fe` layout that register is one of its own, and at the top it is another unit's register whose clock arrives 96 ps before that of the `stamp_q` flops of `cph_fe` once the unit trees are balanced, so the minimum input delay of 2% of the period leaves -3.3 ps against +17.6 ps in the unit layout. Every path between units meets setup and hold at both corners. The top's port reference or a larger input hold margin in the `cph_fe` layout has not been tried |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
+| Loops: a seed from a dump whose span differs from the length of the dumps that follow starts with the PLL and DLL gains off by that ratio | found by reading the RTL against the loops document, not measured by a test. The seed takes A and P from its own dump, so they scale with its k epochs. A seed from a first long dump of k < L epochs is rescaled by L at the next long dump and leaves A k times and P k^2 times too high (PLL gain 1/k, DLL gain 1/k^2). A seed from a dump at another length than `ctrl[7:5]` (10 against 20 ms) or at the long length while the length that follows is one epoch (`ctrl[7:5]` of 1 ms, or synchronization pending) leaves the gains up to L (PLL) and L^2 (DLL) times too low. The gains come back as the smoothing converges. At the default smoothing shift of 6 the PLL gain is within 10% after about 150 to 330 dumps, and the DLL gain after up to about 530. A seed from a dump that spans the whole long length of `ctrl[7:5]` is exact |
+| Loops: one-epoch dumps that follow a seed at the long length enter the long filters | found by reading the RTL, not measured. LOOPS on a channel that dumps at the long length while a STEER to one epoch is pending seeds from the last long dump and posts the long length again. The one or two 1 ms dumps before that post lands reach the filters at 1/L (PLL) and 1/L^2 (DLL) of their weight, where the dumps before a first long dump are held out of the filters |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | Three planted faults are waived, one of the engine's 36 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
-| Loops: a channel seeded from a dump at the long length has its smoothed values multiplied by L a second time (`dv/unit/loop` test_rehandover_at_long_length, expected failure) | LOOPS turned on while the channel already dumps at the long length (LOOPS off and on at 20 ms, or after a STEER that set the long length) seeds A from a long dump, and the first long dump after the seed still multiplies A, P and N by L and sets B to A / 2. In the test (eight C/A channels without `ctrl[4]` at 20 ms and 45 dB-Hz, LOOPS off and on at epoch 1,415) A grows to 18.9 to 23.3 times its value before the handover against a limit of 1.5. Over the 80 dumps that follow, the phase rms is 6.2 to 16.4 degrees against at most 1.75 (1.5 times the largest of a control run on the same noise, whose channels read 0.73 to 1.17), and the C/N0 blocks read 33.42 dB-Hz on average against 44.20 in the control, with no slip at static Doppler. The rescale should not apply when the seed dump's alignment already reports the long length. The RTL is not changed in this revision |
 | L5 NH20 sync needs a run of 20 dumps one epoch apart | a dump that the loops skip restarts the NH20 window, so an L5 channel with `ctrl[4]` whose dumps the loops skip more often than about once in 21 epochs does not reach NH20 sync (a review bench skipping one dump in 7 saw no sync in 3,700 epochs, one in 23 synced every channel). C/A bit sync likewise gains nothing from a dump whose predecessor was skipped: in `dv/top` test_sync_under_overload, fourteen channels tracking a 31-chip code left 837 of 4,606 dumps without an update and 8 of the 14 reached bit sync in the run, with no wrong bit phase. Skips at that rate need a sustained overload of the loops, which comes only from many loop channels with codes far shorter than 1 ms |
 | Anti-jam model: at J/N 20 dB the zero of one CW at reset does not converge within 1e-3 (`dv/aj/model` test_cw_zero_converges_at_reset, 2 cases at 0.5 and -18 MHz, expected failures) | the gradient noise of `mu_shift` 10 moves the zero up to 5.1e-3 from the tone, though the output stays within 0.5 dB of the noise |
 | Anti-jam model: every section's zero passes the bound of the reset values while it acquires a CW (`dv/aj/model` test_zero_stays_inside_bound_at_reset, 6 cases of J/N 20, 35 and 50 dB at 0.5 and -18 MHz, expected failures) | each section overshoots to \|z0\| = 1.04 to 1.06 while it acquires the tone, and sections 1 and 2 rest at 1.02 to 1.03 on the output of section 0, past the pole's limit that the specification says the bound keeps |
