@@ -263,7 +263,7 @@ bit-exact in every record.
    * - ``test_configs``
      - capture on L2 with other data on L1 and L5, searches on the old snapshot with 1, 2 and 4 ms coherent length, clamped settings, another G2 state and a record held for 100,000 cycles, all bit-exact
    * - ``test_abort_and_reset``
-     - abort during capture and during a search, reset during capture and a start in the first cycle after reset
+     - abort during capture and during a search, reset during capture, a start in the first cycle after reset, and a search of the held snapshot at 2 ms coherent length in 128,380 cycles
    * - ``test_full_search``
      - 21 × 4000 bins at 42 dB-Hz in 5,376,380 cycles, bit-exact and detected
    * - ``test_detection_rate``

@@ -301,6 +301,9 @@ Scenarios
    * - The RTL search agrees bit-exact with the model on the eight smallest-margin seeds
      - ``acq::test_detection_rate``
      -
+   * - ``ACQ_CYCLES`` of a search on a held snapshot starts at the first pass, not at the command
+     - ``acq::test_abort_and_reset``, ``top::test_acquisition_handover``
+     -
 
 Notes on the cover points
 -------------------------

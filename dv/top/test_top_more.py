@@ -888,6 +888,22 @@ async def test_acquisition_handover(dut):
     bench.log.info("STEER with %.1f Hz and a slew of %.3f chips posted at sample %d", found_hz, slew,
                    posts[0][0])
 
+    # search one Doppler bin of the held snapshot
+    await drv.acq(band=0, capture=False, **dict(search, dopp_count=1))
+    reuse = []
+    for _ in range(100):
+        await bench.cycles(5000)
+        new = await drv.read_records()
+        records += new
+        reuse += acq_records(new)
+        if not (await drv.reg("ACQ_STATUS")) & 1:
+            break
+    search_cycles = await drv.reg("ACQ_CYCLES")
+    problems += compare_acq(bench.log, cph_acq.search(snap_i, snap_q, search["g2"], step, step, 1,
+                                                      capture_start=capture_start), reuse)
+    if search_cycles != 16 * 4000 + 380:
+        problems.append(f"ACQ_CYCLES {search_cycles} on the snapshot, expected {16 * 4000 + 380}")
+
     # search the same snapshot for another satellite and abort it after its first record
     other = dict(search, g2=ca_g2_init(CA_G2_DELAY[19]), dopp_count=8)
     await drv.acq(band=0, capture=False, **other)

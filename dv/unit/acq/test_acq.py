@@ -298,7 +298,8 @@ async def test_configs(dut):
 
 @cocotb.test()
 async def test_abort_and_reset(dut):
-    """abort in capture and in search, reset in capture, start in the first cycle after reset"""
+    """abort in capture and in search, reset in capture, start in the first cycle after reset, and
+    the search cycles of a search on the held snapshot"""
     rng = np.random.default_rng(4)
     await reset(dut)
     raw_i, raw_q = noise(rng, DEPTH)
@@ -348,7 +349,9 @@ async def test_abort_and_reset(dut):
     assert len(records) == 1
 
     cfg = search_cfg(capture=0, g2_init=model.g2_init_for_delay(6), coh=1, ncoh=1)
-    await search(dut, raw_i, raw_q, **cfg)
+    status, _ = await search(dut, raw_i, raw_q, **cfg)
+    assert status["search_cycles"] == 16 * 8000 + 380, \
+        f"{status['search_cycles']} search cycles on a snapshot, expected {16 * 8000 + 380}"
 
 
 def detection_case(seed):
