@@ -801,6 +801,16 @@ def compare_acq(log, expected, seen):
     return problems
 
 
+async def records_until_search_ends(bench, drv):
+    records = []
+    for _ in range(100):
+        await bench.cycles(5000)
+        records += await drv.read_records()
+        if not (await drv.reg("ACQ_STATUS")) & 1:
+            break
+    return records
+
+
 def signed32(value):
     value &= 0xFFFF_FFFF
     return value - (1 << 32) if value >> 31 else value
@@ -844,12 +854,7 @@ async def test_acquisition_handover(dut):
     await bench.wait_sample(capture_start + 150_000)
     start = bench.sample_seeing(await drv.chan_open(chan, cfg), chan)
 
-    records = []
-    for _ in range(100):
-        await bench.cycles(5000)
-        records += await drv.read_records()
-        if not (await drv.reg("ACQ_STATUS")) & 1:
-            break
+    records = await records_until_search_ends(bench, drv)
     search_cycles = await drv.reg("ACQ_CYCLES")
     status = await drv.reg("ACQ_STATUS")
     seen = acq_records(records)
@@ -890,14 +895,9 @@ async def test_acquisition_handover(dut):
 
     # search one Doppler bin of the held snapshot
     await drv.acq(band=0, capture=False, **dict(search, dopp_count=1))
-    reuse = []
-    for _ in range(100):
-        await bench.cycles(5000)
-        new = await drv.read_records()
-        records += new
-        reuse += acq_records(new)
-        if not (await drv.reg("ACQ_STATUS")) & 1:
-            break
+    new = await records_until_search_ends(bench, drv)
+    records += new
+    reuse = acq_records(new)
     search_cycles = await drv.reg("ACQ_CYCLES")
     problems += compare_acq(bench.log, cph_acq.search(snap_i, snap_q, search["g2"], step, step, 1,
                                                       capture_start=capture_start), reuse)
