@@ -444,7 +444,7 @@ async def test_ring_rd_every_access(dut):
     await drv.acq(band=0, capture=True, **search)
     await bench.cycles(100)
     capture_start = await drv.reg("ACQ_CAP_LO") | (await drv.reg("ACQ_CAP_HI")) << 32
-    record_due = bench.strobe_cycle(capture_start + 160_000) + 16 * 4000 + 380
+    record_due = bench.strobe_cycle(capture_start + 160_000) + acq_search_cycles(1, 4000)
     window_start = record_due - 4000
     window_sample = (window_start - bench.first_strobe) // bench.spacing
 
@@ -801,6 +801,11 @@ def compare_acq(log, expected, seen):
     return problems
 
 
+def acq_search_cycles(bins, length):
+    """cycles of a search of `bins` Doppler bins with passes of `length` cycles, records accepted at once"""
+    return 16 * bins * length + 380
+
+
 async def records_until_search_ends(bench, drv):
     records = []
     for _ in range(100):
@@ -863,8 +868,8 @@ async def test_acquisition_handover(dut):
     problems = compare_acq(bench.log, expected, seen)
     if status & 7 != 4:
         problems.append(f"ACQ_STATUS {status:#x} after the search")
-    if search_cycles != 16 * 3 * 4000 + 380:
-        problems.append(f"ACQ_CYCLES {search_cycles}, expected {16 * 3 * 4000 + 380}")
+    if search_cycles != acq_search_cycles(3, 4000):
+        problems.append(f"ACQ_CYCLES {search_cycles}, expected {acq_search_cycles(3, 4000)}")
     if not (await drv.reg("STATUS")) >> ST_ACQ_DONE & 1 or not int(dut.irq.value):
         problems.append("acquisition-done status did not reach irq_o")
 
@@ -901,8 +906,8 @@ async def test_acquisition_handover(dut):
     search_cycles = await drv.reg("ACQ_CYCLES")
     problems += compare_acq(bench.log, cph_acq.search(snap_i, snap_q, search["g2"], step, step, 1,
                                                       capture_start=capture_start), reuse)
-    if search_cycles != 16 * 4000 + 380:
-        problems.append(f"ACQ_CYCLES {search_cycles} on the snapshot, expected {16 * 4000 + 380}")
+    if search_cycles != acq_search_cycles(1, 4000):
+        problems.append(f"ACQ_CYCLES {search_cycles} on the snapshot, expected {acq_search_cycles(1, 4000)}")
 
     # search the same snapshot for another satellite and abort it after its first record
     other = dict(search, g2=ca_g2_init(CA_G2_DELAY[19]), dopp_count=8)
