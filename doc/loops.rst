@@ -415,9 +415,16 @@ long length and an interval of more than one epoch is used, A is therefore multi
 detector as it was), P is multiplied by L^2 and N by L, and the C/N0 block restarts. Without this
 the discriminator gains would stay L times (PLL) and L^2 times (DLL) too high until the smoothing
 caught up, which slips the carrier at 20 ms. A first dump shorter than L epochs only sees its error
-scaled down for that one update. A channel seeded from a dump that reports the long length and spans
-all L epochs of it, with synchronization not pending, holds values of the long length from the
-seed on, so none of them is rescaled.
+scaled down for that one update.
+
+A seed from a dump of k epochs is scaled to the length that the seed post sets, A and B by that
+length over k and P by its square, through the shared multiplier and a constant table for each k.
+A channel without synchronization pending therefore holds values of the long length from the seed
+on and is never rescaled. Until the seed post lands, the channel can still dump at another length
+(that of a STEER, or one epoch where a STEER to one epoch is pending). Such a dump, and any other
+dump whose span differs from the length that the smoothed values hold, is left out of the
+smoothing and out of the filters. Only a dump at the long length may be shorter than L epochs and
+still be used.
 
 The z-domain design keeps its gain margins as long as BnT stays small. Firmware may program the
 following bandwidths, which are the limits that the loop testbench checks for gain margin and, at

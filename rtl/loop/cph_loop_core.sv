@@ -74,6 +74,7 @@ module cph_loop_core
   logic [31:0] late_power_q;
   logic [7:0] interval_q;
   logic rescale_q;
+  logic held_q;
   logic skipped_q;
   logic costas_q;
   logic [15:0] angle_q;
@@ -87,6 +88,7 @@ module cph_loop_core
   err_t freq_err_q;
   err_t dll_err_q;
   logic [23:0] amp_seed_q;
+  logic [31:0] seed_power_q;
   loop_state_t st_q;
 
   // synchronization, C/N0, lock and filters
@@ -174,6 +176,7 @@ module cph_loop_core
   logic [7:0] interval;
   sec_t dump_offset;
   logic [7:0] length_in_effect;
+  logic long_dump;
   logic restart_block;
   logic nh_in_effect;
   logic sync_pending;
@@ -188,8 +191,42 @@ module cph_loop_core
   assign nh_in_effect = state_i.sec_sync && dump_offset == state_i.sec_target;
 
   assign length_in_effect = state_i.long_sums ? coh_epochs(coh_target) : 8'd1;
+  assign long_dump = state_i.long_posted && coh_target != Coh1 && align_i.coh == coh_target &&
+      align_i.epochs > 5'd1;
   assign sync_pending = sync_enable && (sig == SigCa || sig == SigL5);
   assign restart_block = rescale_q && step == CoreSquare && issue == 3'd0;
+
+  // The seed dump spans k epochs and is scaled to the length that the seed's own post sets, the
+  // amplitude through the CORDIC gain correction and the prompt power in two halves.
+  localparam int unsigned MaxSpan = SecPeriod;
+
+  function automatic ratio_t [MaxSpan:0] span_ratios(longint unsigned num, logic squared);
+    ratio_t [MaxSpan:0] ratios;
+    for (int k = 0; k <= MaxSpan; k++) begin
+      longint unsigned den;
+      den = (k == 0) ? 1 : (squared ? longint'(k * k) : longint'(k));
+      ratios[k] = ratio_of(num, den);
+    end
+    return ratios;
+  endfunction
+
+  localparam ratio_t [MaxSpan:0] AmpPerSpan = span_ratios(longint'(InvGain), 1'b0);
+  localparam ratio_t [MaxSpan:0] PowerPerSpan = span_ratios(1, 1'b1);
+
+  logic [4:0] seed_span;
+  coh_e seed_coh;
+  ratio_t amp_ratio;
+  ratio_t power_ratio;
+  logic [31:0] span_power;
+  logic [23:0] seed_amp;
+
+  assign seed_span = (align_i.epochs == '0 || align_i.epochs > 5'(MaxSpan)) ? 5'd1 :
+      align_i.epochs;
+  assign seed_coh = sync_pending ? Coh1 : coh_target;
+  assign amp_ratio = AmpPerSpan[seed_span];
+  assign power_ratio = PowerPerSpan[seed_span];
+  assign span_power = (seed_span == 5'd1) ? prompt_power_q : seed_power_q;
+  assign seed_amp = 24'(times_length_sat(32'(amp_seed_q), seed_coh, 24));
 
   // helpers
   function automatic err_t scale(logic signed [31:0] value, logic [3:0] shift);
@@ -270,8 +307,24 @@ module cph_loop_core
           mul_valid <= cordic_done_q;
           mul_tag <= TagAmp;
           mul_a <= 16'(magnitude_q >> 2);
-          mul_b <= InvGain;
-          mul_shift <= 6'd5;
+          mul_b <= amp_ratio.mant;
+          mul_shift <= 6'd5 + amp_ratio.shift;
+        end
+
+        // a seed of one epoch keeps its prompt power as it is
+        CoreSeedPower: begin
+          mul_valid <= seed_span != 5'd1;
+          mul_tag <= TagSeedPower;
+          mul_a <= 16'(prompt_power_q[30:16]);
+          mul_b <= power_ratio.mant;
+          mul_shift <= power_ratio.shift - 6'd16;
+        end
+        CoreSeedPowerLow: begin
+          mul_valid <= seed_span != 5'd1;
+          mul_tag <= TagSeedPowerLow;
+          mul_a <= 16'(prompt_power_q[15:1]);
+          mul_b <= power_ratio.mant;
+          mul_shift <= power_ratio.shift - 6'd1;
         end
         CoreBlockMul: begin
           mul_valid <= 1'b1;
@@ -393,6 +446,7 @@ module cph_loop_core
       .coh_target_i(coh_target),
       .int_shift_i(int_shift),
       .lengthen_i(lengthen),
+      .held_i(held_q),
       .phase_err_i(phase_err_q),
       .freq_err_i(freq_err_q),
       .dll_err_i(dll_err_q),
@@ -453,6 +507,8 @@ module cph_loop_core
         TagLateI: late_power_q <= mul_product;
         TagLateQ: late_power_q <= late_power_q + mul_product;
         TagAmp: amp_seed_q <= 24'(mul_product);
+        TagSeedPower: seed_power_q <= mul_product;
+        TagSeedPowerLow: seed_power_q <= seed_power_q + mul_product;
         default: ;
       endcase
     end
@@ -468,8 +524,8 @@ module cph_loop_core
         prompt_q_q <= scaled_q;
         st_q <= state_i;
         interval_q <= interval;
-        rescale_q <= !seed && state_i.long_posted && !state_i.long_sums && coh_target != Coh1 &&
-            align_i.coh == coh_target && align_i.epochs > 5'd1;
+        rescale_q <= !seed && long_dump && !state_i.long_sums;
+        held_q <= {3'd0, align_i.epochs} != length_in_effect && !long_dump;
         skipped_q <= !(state_i.long_posted && !state_i.long_sums && coh_target != Coh1) &&
             interval != length_in_effect;
         costas_q <= (sig == SigCa) || (sig == SigL5 && sync_enable && !nh_in_effect);
@@ -489,16 +545,15 @@ module cph_loop_core
         end
       end
 
-      // Seed of the discriminator history. A seed dump that spans the whole long length holds
-      // L epochs of sums, so its values stand as long ones and no later dump raises them again.
+      // seed of the discriminator history
+      CoreSeedDiff: seed_power_q <= times_length_sat(span_power, seed_coh, 32);
       CoreSeedSet: begin
-        st_q.long_sums <= !sync_pending && coh_target != Coh1 && align_i.coh == coh_target &&
-            {3'd0, align_i.epochs} == coh_epochs(coh_target);
-        st_q.amp <= amp_seed_q;
+        st_q.long_sums <= seed_coh != Coh1;
+        st_q.amp <= seed_amp;
         // quadrature starts at the lock threshold, so a channel handed over in lock is
         // declared locked within a few dumps and one that is not stays with the FLL
-        st_q.quad <= amp_seed_q >> 1;
-        st_q.power <= prompt_power_q;
+        st_q.quad <= seed_amp >> 1;
+        st_q.power <= times_length_sat(seed_power_q, seed_coh, 32);
         st_q.angle <= angle_q;
         st_q.have_prev <= 1'b1;
         st_q.prev_sign <= prompt_i_q[15];
@@ -512,10 +567,14 @@ module cph_loop_core
         power_delta_q <= $signed({1'b0, prompt_power_q}) - $signed({1'b0, st_q.power});
         dll_num_q <= $signed({1'b0, early_power_q}) - $signed({1'b0, late_power_q});
       end
+      // A dump that spans another length than the smoothed values hold is left out of them and
+      // out of the filters. Only a dump at the long length may be shorter, as the first one is.
       CoreSmoothApply: begin
-        st_q.amp   <= 24'($signed({1'b0, st_q.amp}) + (amp_delta_q >>> smooth_shift));
-        st_q.quad  <= 24'($signed({1'b0, st_q.quad}) + (quad_delta_q >>> smooth_shift));
-        st_q.power <= 32'($signed({1'b0, st_q.power}) + (power_delta_q >>> smooth_shift));
+        if (!held_q) begin
+          st_q.amp   <= 24'($signed({1'b0, st_q.amp}) + (amp_delta_q >>> smooth_shift));
+          st_q.quad  <= 24'($signed({1'b0, st_q.quad}) + (quad_delta_q >>> smooth_shift));
+          st_q.power <= 32'($signed({1'b0, st_q.power}) + (power_delta_q >>> smooth_shift));
+        end
       end
       CoreDivPhase: begin
         dll_den_q <= $signed({1'b0, st_q.power}) - $signed({1'b0, st_q.noise});
@@ -577,5 +636,6 @@ module cph_loop_core
   `CPH_ASSERT(CoreCordicStartFree, cordic_start |-> !cordic_busy)
   `CPH_ASSERT(AmpSeedAfterCordic, mul_valid && mul_tag == TagAmp |-> $past(cordic_done_q))
   `CPH_ASSERT(CoreSumsHeld, step != CoreIdle |-> $stable({early_i, prompt_i, late_i}))
+  `CPH_ASSERT(CoreSeedSpan, step == CoreSeedSet |-> align_i.epochs inside {[1 : MaxSpan]})
 
 endmodule

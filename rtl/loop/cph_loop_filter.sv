@@ -13,6 +13,7 @@ module cph_loop_filter
     input  coh_e                        coh_target_i,
     input  logic        [          3:0] int_shift_i,
     input  logic                        lengthen_i,
+    input  logic                        held_i,
     input  err_t                        phase_err_i,
     input  err_t                        freq_err_i,
     input  err_t                        dll_err_i,
@@ -91,6 +92,10 @@ module cph_loop_filter
   logic bridge;
 
   assign bridge = state_i.long_posted && !state_i.long_sums && coh_target_i != Coh1;
+
+  logic hold;
+
+  assign hold = bridge || held_i;
 
   // per term: its mantissa, its power of 1/L and its pre-long factor, the integrator taking c5
   // with the factor held in the spare bits of c6
@@ -238,10 +243,10 @@ module cph_loop_filter
         mul_req_o.a = term_scaled[term_sel] ? scaled_mant_q[term_sel] : term_mant[term_sel];
         mul_req_o.shift = term_product_shift[term_sel];
         unique case (issue_i)
-          3'd0, 3'd1, 3'd2: mul_req_o.b = bridge ? '0 : phase_err_i;
-          3'd3, 3'd4: mul_req_o.b = (state_i.fll_on && !bridge) ? freq_err_i : '0;
-          3'd5: mul_req_o.b = bridge ? '0 : dll_err_i;
-          default: mul_req_o.b = (int_shift_i == '0 || bridge) ? '0 : dll_err_i;
+          3'd0, 3'd1, 3'd2: mul_req_o.b = hold ? '0 : phase_err_i;
+          3'd3, 3'd4: mul_req_o.b = (state_i.fll_on && !hold) ? freq_err_i : '0;
+          3'd5: mul_req_o.b = hold ? '0 : dll_err_i;
+          default: mul_req_o.b = (int_shift_i == '0 || hold) ? '0 : dll_err_i;
         endcase
       end
 

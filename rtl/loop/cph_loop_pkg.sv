@@ -100,6 +100,24 @@ package cph_loop_pkg;
     return ((product >> width) != '0) ? 32'((37'd1 << width) - 37'd1) : 32'(product);
   endfunction
 
+  // mant 2^-shift, with mant in [2^14, 2^15)
+  typedef struct packed {
+    logic [15:0] mant;
+    logic [5:0] shift;
+  } ratio_t;
+
+  // evaluated on constants only, for the tables of the seed
+  function automatic ratio_t ratio_of(longint unsigned num, longint unsigned den);
+    longint unsigned mant;
+    for (int shift = 0; shift < 48; shift++) begin
+      mant = ((num << shift) + den / 2) / den;
+      if (mant >= 64'd16384) begin
+        return '{mant: 16'(mant), shift: 6'(shift)};
+      end
+    end
+    return '0;
+  endfunction
+
   typedef struct packed {
     logic [FactorWidth-1:0] factor;
     logic [4:0] shift;
@@ -150,6 +168,8 @@ package cph_loop_pkg;
     CoreSquare,
     CoreSquareWait,
     CoreSeedAmp,
+    CoreSeedPower,
+    CoreSeedPowerLow,
     CoreSeedAid,
     CoreSeedAidLow,
     CoreSeedWait,
@@ -219,7 +239,9 @@ package cph_loop_pkg;
     TagScaleFllFreq,
     TagScaleDll,
     TagScaleDllInt,
-    TagAidLow
+    TagAidLow,
+    TagSeedPower,
+    TagSeedPowerLow
   } mul_tag_e;
 
   typedef struct packed {

@@ -56,9 +56,11 @@ module cph_loop_seq
         end
         CoreSeedAmp: begin
           if (cordic_ready_i) begin
-            state_q <= CoreSeedAid;
+            state_q <= CoreSeedPower;
           end
         end
+        CoreSeedPower: state_q <= CoreSeedPowerLow;
+        CoreSeedPowerLow: state_q <= CoreSeedAid;
         CoreSeedAid: state_q <= CoreSeedAidLow;
         CoreSeedAidLow: state_q <= CoreSeedWait;
         CoreSeedWait: begin
