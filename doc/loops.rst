@@ -105,8 +105,8 @@ channel's take by two cycles, as long as the mailbox port is free.
      - take to post (cycles)
      - take to next take (cycles)
    * - seed
-     - 31
-     - 32
+     - 33
+     - 34
    * - ordinary dump
      - 89
      - 90
