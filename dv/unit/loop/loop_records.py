@@ -28,7 +28,8 @@ AMP = 16
 BIN = 17
 FREQ = 18
 HIST = 19
-COLUMNS = 20
+POWER = 20
+COLUMNS = 21
 
 
 def read_records(path, epochs, channels):

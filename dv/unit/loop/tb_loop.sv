@@ -47,11 +47,15 @@ module tb_loop;
   int steer_code_delta;
   // coherent length code that the STEER at the start also sets, none when zero
   int steer_coh;
+  // secondary index that the STEER at the start loads, none when negative
+  int steer_sec[NumChannels];
   int hook_kind;
   int hook_ch;
   int hook_epoch;
   int hook_delay;
   int hook_steer_delta;
+  // coherent length code that the STEERs of the hook and of py_steer_valid set, none when negative
+  int hook_steer_coh;
   int record_on;
   int data_seed;
   int stress_ch;
@@ -81,6 +85,8 @@ module tb_loop;
   logic py_cfg_valid;
   chan_t py_cfg_chan;
   loop_cfg_t py_cfg;
+  logic py_steer_valid;
+  chan_t py_steer_chan;
 
   // results read by the cocotb test
   int burst_max;
@@ -631,13 +637,7 @@ module tb_loop;
       @(negedge clk);
       hook_cfg_valid = 1'b0;
       if (hook_kind == 3) begin
-        gen[hook_ch] = gen[hook_ch] + 1'b1;
-        pend_valid[hook_ch] = 1'b1;
-        pend_loop[hook_ch] = 1'b0;
-        pend[hook_ch].carr_fcw = carr_fcw[hook_ch] + 32'(hook_steer_delta);
-        pend[hook_ch].code_fcw = code_fcw[hook_ch];
-        pend[hook_ch].sec_valid = 1'b0;
-        pend[hook_ch].coh_valid = 1'b0;
+        steer_pending(hook_ch);
         @(negedge clk);
         hook_cfg_valid = 1'b1;
         hook_cfg = cfg_saved[hook_ch];
@@ -646,6 +646,22 @@ module tb_loop;
       end
     end
   endtask
+
+  // a STEER of the host, which the channel applies at its next dump epoch
+  function automatic void steer_pending(int ch);
+    gen[ch] = gen[ch] + 1'b1;
+    pend_valid[ch] = 1'b1;
+    pend_loop[ch] = 1'b0;
+    pend[ch].carr_fcw = carr_fcw[ch] + 32'(hook_steer_delta);
+    pend[ch].code_fcw = code_fcw[ch];
+    pend[ch].sec_valid = 1'b0;
+    pend[ch].coh_valid = hook_steer_coh >= 0;
+    if (hook_steer_coh >= 0) pend[ch].coh = coh_e'(hook_steer_coh);
+  endfunction
+
+  always @(posedge clk) begin
+    if (py_steer_valid) steer_pending(int'(py_steer_chan));
+  end
 
   int quiet;
   int busy_cycles;
@@ -740,7 +756,8 @@ module tb_loop;
         pend_loop[ch] = 1'b0;
         pend[ch].carr_fcw = carr_fcw[ch] + 32'(steer_carr_delta);
         pend[ch].code_fcw = code_fcw[ch] + 32'(steer_code_delta);
-        pend[ch].sec_valid = 1'b0;
+        pend[ch].sec_valid = steer_sec[ch] >= 0;
+        pend[ch].sec_phase = sec_t'(steer_sec[ch] >= 0 ? steer_sec[ch] : 0);
         pend[ch].coh_valid = steer_coh != 0;
         pend[ch].coh = coh_e'(steer_coh);
         freq_true[ch] = fcw_hz(pend[ch].carr_fcw) + real'(dopp_offset_mhz) / 1000.0;
@@ -849,8 +866,8 @@ module tb_loop;
                   ch, last_phase[ch], last_tau[ch], status[ch], dumped[ch], length, index,
                   t_of[ch], applied_coh, applied_sec, $signed(used_carr), used_code,
                   tracked.i, tracked.q);
-          $fdisplay(result_fd, " %0d %0d %0d %0d %0d", skip_now[ch], state.amp, state.bin,
-                    $signed(state.freq), hist_sum(state));
+          $fdisplay(result_fd, " %0d %0d %0d %0d %0d %0d", skip_now[ch], state.amp, state.bin,
+                    $signed(state.freq), hist_sum(state), state.power);
         end
       end
 

@@ -98,6 +98,8 @@ async def reset(dut):
     dut.py_cfg_valid.value = 0
     dut.py_cfg_chan.value = 0
     dut.py_cfg.value = 0
+    dut.py_steer_valid.value = 0
+    dut.py_steer_chan.value = 0
     for _ in range(5):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -112,8 +114,9 @@ def settings(dut, data_seed, **kw):
                     dopp_rate_mhz=0, code_offset_milli=0, phase_offset_milli=0, data_on=0,
                     l5_data_on=0, nh_on=0, nh_base=0, bit_base=0, steer_on=0,
                     steer_carr_delta=0, steer_code_delta=0, steer_coh=0, hook_kind=0, hook_ch=0,
-                    hook_epoch=0, hook_delay=0, hook_steer_delta=0, record_on=0, stress_ch=-1,
-                    stress_period=1, skip_period=0, skip_long=0, idle_limit=IDLE_CYCLES, port_free=0)
+                    hook_epoch=0, hook_delay=0, hook_steer_delta=0, hook_steer_coh=-1, record_on=0,
+                    stress_ch=-1, stress_period=1, skip_period=0, skip_long=0,
+                    idle_limit=IDLE_CYCLES, port_free=0)
     defaults.update(kw)
     for name, value in defaults.items():
         getattr(dut, name).value = value
@@ -127,7 +130,7 @@ LOSE_NONE, LOSE_SEED, LOSE_FIRST_LONG, LOSE_RANDOM = range(4)
 
 def per_channel(dut, channels=range(NUM_CH), hold=(0, 0), gap=GAP_NONE, start=0, length=0, step=0.0,
                 lose=LOSE_NONE, lose_from=0, replace=False, odd=False, lose_rate=0.0,
-                skip_rate=0.0):
+                skip_rate=0.0, sec=-1):
     """Posts of the channels wait hold[0] to hold[1] epochs before they become pending. Their
     dumps are hidden from the loops for `length` epochs from `start`, counted from epoch 0
     (GAP_EPOCH) or from the epoch at which the first post of the long length (GAP_LONG_POST) or
@@ -137,7 +140,8 @@ def per_channel(dut, channels=range(NUM_CH), hold=(0, 0), gap=GAP_NONE, start=0,
     from epoch `lose_from` on is lost, dropped or replaced by the channel's next post, and with
     `odd` the posts of the long length stay lost until one would land at an odd secondary index.
     A lost post does not start a gap window. Each dump after the seed is also hidden with a
-    chance of `skip_rate`."""
+    chance of `skip_rate`. The STEER at the start loads the secondary index `sec`, none when
+    negative."""
     for ch in channels:
         dut.hold_min[ch].value = hold[0]
         dut.hold_max[ch].value = hold[1]
@@ -151,6 +155,7 @@ def per_channel(dut, channels=range(NUM_CH), hold=(0, 0), gap=GAP_NONE, start=0,
         dut.lose_odd[ch].value = int(odd)
         dut.lose_permille[ch].value = round(lose_rate * 1000)
         dut.skip_permille[ch].value = round(skip_rate * 1000)
+        dut.steer_sec[ch].value = sec
 
 
 async def load_noise(dut):
@@ -1368,6 +1373,14 @@ async def wait_epoch(dut, epoch):
         await FallingEdge(dut.clk)
 
 
+async def wait_run_epoch(dut, epoch):
+    """Wait for an epoch of the run about to start. The epoch count holds the end of the run
+    before until this run starts, so the wait first lets it start again."""
+    while int(dut.epoch_now.value) >= epoch:
+        await FallingEdge(dut.clk)
+    await wait_epoch(dut, epoch)
+
+
 async def loops_off_on(dut, epoch, channels, ctrl, coefs):
     """LOOPS off and on again for the channels once the run reaches the epoch."""
     await wait_epoch(dut, epoch)
@@ -1483,7 +1496,7 @@ def rehandover_figures(dut, rows, ch, handover, ctrl, steered=False):
     ends = dumps[np.searchsorted(dumps, handover, side="right") - 1:]
     phase = rec.interval_means(rows[:, rec.PHASE], ends)
     rms = float(np.sqrt(np.mean((phase - phase.mean()) ** 2))) * 360.0
-    return dict(before=before, low=after.min() / before, high=after.max() / before,
+    return dict(before=before, amps=after, low=after.min() / before, high=after.max() / before,
                 first=rows[first, rec.AMP], prompt=prompt,
                 span=int(first - dumps[dumps < first][-1]),
                 lengths=sorted(set(rows[first - 1:, rec.LENGTH].astype(int))),
@@ -1510,13 +1523,9 @@ async def rehandover_run(dut, mode):
     if not steered:
         await configure(dut, range(channels), *words)
 
-    # The epoch count holds the end of the run before until this run starts, so the handover waits
-    # for it to start again.
     async def handover():
-        while int(dut.epoch_now.value) >= HANDOVER_EPOCH:
-            await FallingEdge(dut.clk)
+        await wait_run_epoch(dut, HANDOVER_EPOCH)
         if steered:
-            await wait_epoch(dut, HANDOVER_EPOCH)
             await configure(dut, range(channels), *words)
         else:
             await loops_off_on(dut, HANDOVER_EPOCH, range(channels), *words)
@@ -1655,6 +1664,369 @@ async def test_seed_after_long_steer(dut):
                         f"{control_cn0:.2f} dB-Hz, truth {SEED_LOST_CN0}")
     for problem in problems:
         log.error(problem)
+    assert not problems
+
+
+# Seeds from a dump of another length than the seed post sets. A seed from a dump of k epochs is
+# scaled to the length that its own post sets, and a dump whose span differs from the length that
+# the smoothed values hold is held out, unless it is a dump at the long length after that length
+# was posted. Eight C/A channels at 45 dB-Hz are put at a length by a STEER at the start and handed
+# to the loops by LOOPS a few epochs later, or handed over again by LOOPS off, a STEER and LOOPS on.
+SEED_CHANNELS = 8
+SEED_CN0 = 45
+SEED_LOOPS_EPOCH = 5
+SEED_POWER_TOLERANCE = 0.02
+SHORT_SEED_EPOCHS = 2000
+OTHER_SEED_EPOCHS = 400
+ONE_EPOCH_SEED_EPOCHS = 600
+SYNC_SEED_EPOCHS = 1100
+LONG_SEED_EPOCHS = 1400
+LONG_SEED_HANDOVER = 810
+# the first 20 ms dumps after a seed from a 10 ms dump, against their own prompt magnitude
+OTHER_SEED_DUMPS = 5
+# carrier step of the STEER at the handover, 0.2 Hz
+LONG_SEED_STEER = 21
+
+
+def seed_words(coh_ms, **ctrl):
+    """Loop words of 5 Hz (PLL), 2 Hz (FLL) and 1 Hz (DLL), Bn T 0.1, 0.04 and 0.02 at 20 ms."""
+    return lc.loops(5.0, 2.0, 1.0, coh_ms, sig=lc.SIG_CA, block_shift=5, **ctrl)
+
+
+async def configure_at(dut, epoch, channels, ctrl, coefs):
+    await wait_run_epoch(dut, epoch)
+    await configure(dut, channels, ctrl, coefs)
+
+
+async def steer(dut, channels):
+    """A STEER of the host for each channel, with the carrier step and length of the hook's."""
+    await FallingEdge(dut.clk)
+    for ch in channels:
+        dut.py_steer_valid.value = 1
+        dut.py_steer_chan.value = ch
+        await FallingEdge(dut.clk)
+    dut.py_steer_valid.value = 0
+
+
+async def loops_off_steer_on(dut, epoch, channels, ctrl, coefs):
+    """LOOPS off, a STEER and LOOPS on again for the channels once the run reaches the epoch."""
+    await wait_run_epoch(dut, epoch)
+    await configure(dut, channels, ctrl & ~1, coefs)
+    await steer(dut, channels)
+    await configure(dut, channels, ctrl, coefs)
+
+
+async def seed_run(dut, seed, epochs, words, steer_ms=0, loops_at=0, handover=0, groups=(), **kw):
+    """Seed channels with the loop words, put at steer_ms by a STEER at the start when it is
+    given. LOOPS comes at the epoch loops_at, or before the run when it is zero, and LOOPS off, a
+    STEER with the hook's settings and LOOPS on come at the epoch `handover` when it is given.
+    groups are (channels, per_channel keywords). Returns the harness result and the records."""
+    channels = SEED_CHANNELS
+    await reset(dut)
+    write_noise(seed, epochs, channels=channels)
+    settings(dut, seed, epochs=epochs, channels=channels, sig_mode=lc.SIG_CA,
+             amplitude_milli=int(amplitude(SEED_CN0) * 1000), record_on=1,
+             steer_on=int(steer_ms > 0), steer_coh=lc.COH_CODES[steer_ms] if steer_ms else 0, **kw)
+    for group, options in groups:
+        per_channel(dut, group, **options)
+    await load_noise(dut)
+    if loops_at:
+        cocotb.start_soon(configure_at(dut, loops_at, range(channels), *words))
+    else:
+        await configure(dut, range(channels), *words)
+    if handover:
+        cocotb.start_soon(loops_off_steer_on(dut, handover, range(channels), *words))
+    ok, records = await finish_run(dut, epochs, channels)
+    good, bad = int(dut.seed_ok.value), int(dut.seed_bad.value)
+    expected = channels * (2 if handover else 1)
+    if good != expected or bad:
+        dut._log.error(f"seed posts: {good} equal to *_next, {bad} not, {expected} expected")
+        ok = False
+    return ok, records
+
+
+def seed_figures(rows, loops_epoch, ctrl, post_ms, hold=0):
+    """Figures of the seed of one channel after LOOPS at an epoch, for a seed post that sets
+    post_ms. They hold the seed dump's epoch and span, A (16.8) and P after it with the values
+    that the seed prompt gives when scaled to post_ms, the dumps taken after the seed up to the
+    landing of its post that do not span post_ms (held out) with A and P after each, and the
+    epochs at which the FCWs in effect differ from the seed's before the post formed from the first
+    dump used after the seed lands. `hold` is the post hold of the channel in epochs."""
+    dumps = np.flatnonzero(rows[:, rec.DUMP] == 1) + 1
+    taken = processed(rows)
+    taken = taken[taken < len(rows)]
+    seed = taken[taken > loops_epoch][0]
+    span = int(seed - dumps[dumps < seed][-1])
+    prompt = abs(scaled_prompts(rows[seed - 1:seed], ctrl)[0])
+    scale = post_ms / span
+    landed = np.flatnonzero(rows[seed:, rec.APPLIED_COH] == lc.COH_CODES[post_ms])
+    f = dict(seed=int(seed), span=span, length=int(rows[seed - 1, rec.LENGTH]),
+             amp=int(rows[seed, rec.AMP]), expected=256.0 * prompt * scale,
+             power=int(rows[seed, rec.POWER]), expected_power=(prompt * scale) ** 2,
+             landing=None, held=[], used=None, lands=None, moved=[])
+    if not landed.size:
+        return f
+    landing = seed + 1 + landed[0]
+    after = taken[taken > seed]
+    spans = after - dumps[np.searchsorted(dumps, after) - 1]
+    out = (after <= landing) & (spans != post_ms)
+    held = after[out]
+    used = after[after > held[-1]][0] if held.size else after[0]
+    lands = dumps[dumps >= used + 1 + hold]
+    f.update(landing=int(landing), used=int(used),
+             held=[(int(e), int(s), int(rows[e, rec.AMP]), int(rows[e, rec.POWER]))
+                   for e, s in zip(held, spans[out])])
+    if lands.size and lands[0] < len(rows):
+        f["lands"] = int(lands[0])
+        window = rows[seed:f["lands"]]
+        moved = ((window[:, rec.CARRIER_FCW] != rows[seed, rec.CARRIER_FCW])
+                 | (window[:, rec.CODE_FCW] != rows[seed, rec.CODE_FCW]))
+        f["moved"] = [int(seed + 1 + k) for k in np.flatnonzero(moved)]
+    return f
+
+
+def seed_faults(ch, f, span, held_count):
+    """Seed checks of one channel's seed figures: the span of the seed dump, A and P after it,
+    the number of dumps held out with A and P unchanged exactly across them, and the FCWs in
+    effect up to the landing of the first post formed from a dump that the loops use."""
+    faults = []
+    if f["span"] != span:
+        faults.append(f"ch {ch}: seed dump at epoch {f['seed']} spans {f['span']} epochs, "
+                      f"{span} intended")
+    if abs(f["amp"] / f["expected"] - 1) > SEED_AMP_TOLERANCE:
+        faults.append(f"ch {ch}: A {f['amp'] / 256:.1f} after the seed at epoch {f['seed']}, "
+                      f"{f['expected'] / 256:.1f} expected")
+    if abs(f["power"] / f["expected_power"] - 1) > SEED_POWER_TOLERANCE:
+        faults.append(f"ch {ch}: P {f['power']} after the seed at epoch {f['seed']}, "
+                      f"{f['expected_power']:.0f} expected")
+    if f["landing"] is None or f["lands"] is None:
+        faults.append(f"ch {ch}: seed post landed at epoch {f['landing']}, the post of the first "
+                      f"dump used after it at epoch {f['lands']}")
+        return faults
+    if len(f["held"]) != held_count:
+        faults.append(f"ch {ch}: dumps held out at epochs {[h[0] for h in f['held']]}, "
+                      f"{held_count} expected up to the landing at epoch {f['landing']}")
+    moved = [(epoch, amp, power) for epoch, _, amp, power in f["held"]
+             if amp != f["amp"] or power != f["power"]]
+    if moved:
+        faults.append(f"ch {ch}: A {f['amp']} and P {f['power']} after the seed moved by the dumps "
+                      f"held out, (epoch, A, P) {moved}")
+    if f["moved"]:
+        faults.append(f"ch {ch}: FCW in effect off the seed's at epochs {f['moved'][:4]}, before "
+                      f"the post of the dump of epoch {f['used']} landed at epoch {f['lands']}")
+    return faults
+
+
+def seed_log(dut, ch, f):
+    held = ", ".join(f"{epoch} ({span} epochs)" for epoch, span, _, _ in f["held"]) or "none"
+    dut._log.info(f"ch {ch}: seed at epoch {f['seed']} over {f['span']} epochs, A "
+                  f"{f['amp'] / 256:.1f} ({f['amp'] / f['expected']:.4f} of the scaled prompt), P "
+                  f"{f['power'] / f['expected_power']:.4f} of it, seed post landed at epoch "
+                  f"{f['landing']}, dumps held out {held}, first used {f['used']}, its post landed "
+                  f"at epoch {f['lands']}")
+
+
+def phase_faults(ch, rows, start, status):
+    """Slips of the dump means of the phase error from an epoch on, and the lock at the end."""
+    dumps = np.flatnonzero(rows[:, rec.DUMP] == 1) + 1
+    ends = dumps[dumps >= start]
+    slipped = rec.slips(rec.interval_means(rows[:, rec.PHASE], ends))
+    delay = np.abs(rec.interval_means(rows[:, rec.DELAY], ends)).max()
+    if slipped or not status["phase_lock"] or delay >= CODE_LOCK:
+        return [f"ch {ch}: {slipped} slips from epoch {start}, phase lock {status['phase_lock']}, "
+                f"code error up to {delay:.3f} chip"]
+    return []
+
+
+@cocotb.test()
+async def test_seed_from_short_long_dump(dut):
+    """C/A channels without ctrl[4] that a STEER put at 20 ms and that LOOPS hands to the loops
+    before their first long dump ends seed from that dump, which spans 20 (0 to 3) or 19 epochs
+    (4 to 7). The seeded amplitude is scaled to 20 ms, and channels 4 to 7 keep the amplitude, C/N0
+    and phase jitter of 0 to 3."""
+    coh_ms = 20
+    full = range(0, 4)
+    short = range(4, 8)
+    words = seed_words(coh_ms)
+    groups = ((full, dict(sec=0)), (short, dict(sec=1)))
+    ok, records = await seed_run(dut, 970, SHORT_SEED_EPOCHS, words, steer_ms=coh_ms,
+                                 loops_at=SEED_LOOPS_EPOCH, groups=groups)
+    problems = [] if ok else ["harness"]
+    figures = []
+    for ch in range(SEED_CHANNELS):
+        rows = records[:, ch]
+        f = seed_figures(rows, SEED_LOOPS_EPOCH, words[0], coh_ms)
+        seed_log(dut, ch, f)
+        problems += seed_faults(ch, f, coh_ms if ch in full else coh_ms - 1, 0)
+        figures.append(rehandover_figures(dut, rows, ch, SEED_LOOPS_EPOCH, words[0], steered=True))
+
+    reference = float(np.mean(np.concatenate([figures[ch]["amps"] for ch in full])))
+    rms = [figures[ch]["rms"] for ch in full]
+    phase_limit = PHASE_FACTOR * max(rms)
+    phase_floor = min(rms) / PHASE_FACTOR
+    full_cn0 = mean_cn0([figures[ch] for ch in full])
+    short_cn0 = mean_cn0([figures[ch] for ch in short])
+    for ch, f in enumerate(figures):
+        low, high = f["amps"].min() / reference, f["amps"].max() / reference
+        dut._log.info(f"ch {ch}: A {low:.3f} to {high:.3f} of the mean of 0 to 3 after the seed, "
+                      f"phase rms {f['rms']:.2f} deg over {f['dumps']} dumps, {f['slips']} slips, "
+                      f"phase lock {f['lock']}")
+        if not 1 / AMP_FACTOR <= low <= high <= AMP_FACTOR:
+            problems.append(f"ch {ch}: A {low:.3f} to {high:.3f} of the mean of 0 to 3 after the "
+                            f"seed")
+    dut._log.info(f"mean A of 0 to 3 {reference / 256:.1f}, mean C/N0 {full_cn0:.2f} dB-Hz (0 to "
+                  f"3) and {short_cn0:.2f} dB-Hz (4 to 7), phase rms limits {phase_floor:.2f} to "
+                  f"{phase_limit:.2f} deg")
+    if not abs(short_cn0 - full_cn0) <= CN0_FROM_CONTROL:
+        problems.append(f"mean C/N0 {short_cn0:.2f} dB-Hz on 4 to 7, {full_cn0:.2f} dB-Hz on 0 "
+                        f"to 3")
+    problems += jitter_faults(figures, phase_limit, phase_floor)
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems
+
+
+@cocotb.test()
+async def test_seed_at_other_length(dut):
+    """C/A channels without ctrl[4] at 20 ms that a STEER put at 10 ms seed from a 10 ms dump. The
+    seeded amplitude is scaled to 20 ms, the 10 ms dump before the seed post lands is held out,
+    and the amplitude after the first 20 ms dumps matches their prompt magnitude."""
+    coh_ms = 20
+    words = seed_words(coh_ms)
+    groups = ((range(SEED_CHANNELS), dict(sec=0)),)
+    ok, records = await seed_run(dut, 975, OTHER_SEED_EPOCHS, words, steer_ms=10,
+                                 loops_at=SEED_LOOPS_EPOCH, groups=groups)
+    problems = [] if ok else ["harness"]
+    for ch in range(SEED_CHANNELS):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        f = seed_figures(rows, SEED_LOOPS_EPOCH, words[0], coh_ms)
+        seed_log(dut, ch, f)
+        problems += seed_faults(ch, f, 10, 1)
+        if f["used"] is None:
+            continue
+
+        # A after the first 20 ms dumps against their mean prompt magnitude
+        taken = processed(rows)
+        first = taken[(taken >= f["used"]) & (taken < len(rows))][:OTHER_SEED_DUMPS]
+        prompt = 256.0 * float(np.mean(np.abs(np.concatenate(
+            [scaled_prompts(rows[epoch - 1:epoch], words[0]) for epoch in first]))))
+        ratio = rows[first, rec.AMP] / prompt
+        dut._log.info(f"ch {ch}: A {ratio.min():.3f} to {ratio.max():.3f} of the mean prompt "
+                      f"magnitude {prompt / 256:.1f} after the 20 ms dumps of epochs {first[0]} to "
+                      f"{first[-1]}, phase lock {status['phase_lock']}")
+        if (np.any(rows[first - 1, rec.LENGTH] != coh_ms)
+                or not 1 / AMP_FACTOR <= ratio.min() <= ratio.max() <= AMP_FACTOR):
+            problems.append(f"ch {ch}: A {ratio.min():.3f} to {ratio.max():.3f} of the prompt "
+                            f"magnitude after the dumps of epochs {first}")
+        problems += phase_faults(ch, rows, f["seed"], status)
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems
+
+
+@cocotb.test()
+async def test_seed_before_one_epoch(dut):
+    """C/A channels that a STEER put at 20 ms on their bit edges seed from a 20 ms dump while their
+    seed post sets 1 ms, without ctrl[4] at 1 ms or with ctrl[4] at 20 ms. The seeded amplitude is
+    scaled to 1 ms, the 20 ms dump before the seed post lands is held out, and the 1 ms loop locks
+    without a slip. With ctrl[4] the channels then reach bit sync and 20 ms on the bit edges."""
+    coh_ms = 20
+    loops_at = 16
+    # First long dumps end at epochs 5 to 12 on the bit edges, so LOOPS at epoch 16 seeds from
+    # the second, which spans 20 epochs.
+    groups = [((ch,), dict(sec=(1 - sync_bit_phase(ch)) % 20)) for ch in range(SEED_CHANNELS)]
+    # the 1 ms words keep the sum shift of 20 ms, at which the 20 ms seed dump does not saturate
+    cases = (("1 ms", False, seed_words(1, sum_shift=6), 980, ONE_EPOCH_SEED_EPOCHS),
+             ("20 ms with ctrl[4]", True, seed_words(coh_ms, sync=True), 985, SYNC_SEED_EPOCHS))
+    problems = []
+    for name, sync, words, seed, epochs in cases:
+        ok, records = await seed_run(dut, seed, epochs, words, steer_ms=coh_ms, loops_at=loops_at,
+                                     groups=groups, data_on=1, bit_base=SYNC_BIT_BASE)
+        found = [] if ok else ["harness"]
+        for ch in range(SEED_CHANNELS):
+            rows = records[:, ch]
+            status = status_fields(dut, ch)
+            f = seed_figures(rows, loops_at, words[0], 1)
+            seed_log(dut, ch, f)
+            found += seed_faults(ch, f, coh_ms, 1)
+            if f["used"] is None:
+                continue
+
+            # the 1 ms loop from the landing of the seed post on
+            landing = f["landing"]
+            slipped = rec.slips(rows[landing:, rec.PHASE])
+            taken = processed(rows)
+            short = taken[(taken > landing) & (taken < len(rows))
+                          & (rows[taken - 1, rec.LENGTH] == 1)]
+            prompt = 256.0 * float(np.mean(np.abs(scaled_prompts(rows[short - 1], words[0]))))
+            ratio = rows[short, rec.AMP] / prompt
+            dut._log.info(f"{name} ch {ch}: A {ratio.min():.3f} to {ratio.max():.3f} of the mean "
+                          f"1 ms prompt magnitude {prompt / 256:.1f} over {len(short)} dumps, "
+                          f"{slipped} slips from epoch {landing}, phase lock "
+                          f"{status['phase_lock']}, bit sync {status['bit_sync']}")
+            if not 1 / AMP_FACTOR <= ratio.min() <= ratio.max() <= AMP_FACTOR:
+                found.append(f"ch {ch}: A {ratio.min():.3f} to {ratio.max():.3f} of the 1 ms "
+                             f"prompt magnitude")
+            if slipped or not status["phase_lock"]:
+                found.append(f"ch {ch}: {slipped} slips from epoch {landing}, phase lock "
+                             f"{status['phase_lock']}")
+            if sync:
+                # from a multiple of 20 epochs after the seed, so that the bit edges keep their
+                # epochs modulo 20
+                truth = check_bit_phase(ch, status, found)
+                base = landing - landing % 20
+                kept = bit_edges_kept(ch, rows[base:], coh_ms, lc.COH_CODES[coh_ms], truth, status,
+                                      found, 10)
+                if kept is not None:
+                    dut._log.info(f"{name} ch {ch}: {coh_ms} ms from epoch {base + kept[0] + 1}, "
+                                  f"{len(kept[1])} dumps at it")
+        problems += [f"{name}, {problem}" for problem in found]
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems
+
+
+@cocotb.test()
+async def test_one_epoch_after_long_seed(dut):
+    """C/A channels without ctrl[4] tracking at 20 ms are handed over again by LOOPS off, a STEER
+    that sets 1 ms and LOOPS on. The seed from the 20 ms dump at which the STEER lands keeps the
+    prompt magnitude, the one (0 to 3) or two (4 to 7, posts held an epoch) 1 ms dumps before the
+    seed post lands are held out, and the loop keeps its amplitude and lock."""
+    coh_ms = 20
+    handover = LONG_SEED_HANDOVER
+    held = range(4, 8)
+    words = seed_words(coh_ms)
+    ok, records = await seed_run(dut, 990, LONG_SEED_EPOCHS, words, handover=handover,
+                                 groups=((held, dict(hold=(1, 1))),),
+                                 hook_steer_delta=LONG_SEED_STEER, hook_steer_coh=lc.COH_CODES[1])
+    problems = [] if ok else ["harness"]
+    for ch in range(SEED_CHANNELS):
+        rows = records[:, ch]
+        status = status_fields(dut, ch)
+        hold = 1 if ch in held else 0
+        f = seed_figures(rows, handover, words[0], coh_ms, hold)
+        seed_log(dut, ch, f)
+        problems += seed_faults(ch, f, coh_ms, 1 + hold)
+        seed = f["seed"]
+        carrier = int(rows[seed, rec.CARRIER_FCW] - rows[seed - 1, rec.CARRIER_FCW])
+        if f["length"] != coh_ms or carrier != LONG_SEED_STEER or any(h[1] != 1 for h in f["held"]):
+            problems.append(f"ch {ch}: seed dump of {f['length']} ms, carrier step {carrier} at it, "
+                            f"held dumps {f['held']}")
+
+        # A after the seed against A before the handover
+        taken = processed(rows)
+        taken = taken[taken < len(rows)]
+        before = rows[taken[taken < handover][-1], rec.AMP]
+        after = rows[taken[taken > seed], rec.AMP] / before
+        dut._log.info(f"ch {ch}: A {before / 256:.1f} before the handover, {after.min():.3f} to "
+                      f"{after.max():.3f} of it after the seed, phase lock {status['phase_lock']}")
+        if not 1 / AMP_FACTOR <= after.min() <= after.max() <= AMP_FACTOR:
+            problems.append(f"ch {ch}: A {after.min():.3f} to {after.max():.3f} of its value before "
+                            f"the handover")
+        problems += phase_faults(ch, rows, handover, status)
+    for problem in problems:
+        dut._log.error(problem)
     assert not problems
 
 
@@ -2111,7 +2483,7 @@ async def test_stability_limits(dut):
 
 # cycles from a take to its post, by the kind of dump, and from a dump event to the last post of a
 # burst of 36 block ends with the mailbox port free
-SEED_CYCLES = 31
+SEED_CYCLES = 33
 DUMP_CYCLES = 89
 BLOCK_CYCLES = 101
 BLOCK_ZERO_CYCLES = 96
