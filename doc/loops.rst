@@ -606,7 +606,8 @@ of a secondary phase becomes pending. Finally it can lose the seed post, the fir
 long length or any post at a set rate, which is then dropped or replaced by the channel's next
 post, and it can hide any dump after the seed at a set rate. A run can also start with a STEER on
 every channel that sets a coherent length, so that a channel dumps at the long length before its
-first LOOPS. Nine tests use these settings.
+first LOOPS, with a secondary index of its own for each channel, and the testbench can post a STEER
+of a carrier step and coherent length between LOOPS off and on. Thirteen tests use these settings.
 
 .. list-table::
    :header-rows: 1
@@ -665,6 +666,34 @@ first LOOPS. Nine tests use these settings.
        amplitude must stay within a factor of 1.5 of its seeded value, the mean C/N0 within 1.5 dB
        of the control and of the truth, and the phase rms between the control's smallest divided
        by 1.5 and its largest times 1.5, with lock and no slip
+   * - ``test_seed_from_short_long_dump``
+     - eight C/A channels with ``ctrl[4]`` clear at 45 dB-Hz and PLL, FLL and DLL at Bn T of 0.1,
+       0.04 and 0.02 at 20 ms, which a STEER at the start puts at 20 ms with secondary index 0
+       (channels 0 to 3) or 1 (4 to 7) and LOOPS hands to the loops at epoch 5, so that the seed
+       dump spans 20 or 19 epochs. The seeded A must lie within 1% and P within 2% of the values
+       of the seed prompt scaled to 20 epochs. Over 2,000 epochs the amplitude of channels 4 to 7
+       must stay within a factor of 1.5 of the mean of 0 to 3, their mean C/N0 within 1.5 dB of
+       that of 0 to 3, and their phase rms between the smallest of 0 to 3 divided by 1.5 and the
+       largest times 1.5, with lock and no slip
+   * - ``test_seed_at_other_length``
+     - the same channels at 20 ms, put at 10 ms by the STEER, seed from a 10 ms dump. The seeded A
+       and P must be those of the seed prompt scaled to 20 epochs, the 10 ms dump before the seed
+       post lands must leave A and P exactly as they are, and the FCWs in effect must stay the
+       seed's until the post of the first dump used lands. A after the first five 20 ms dumps must
+       lie within a factor of 1.5 of their mean prompt magnitude, with lock and no slip
+   * - ``test_seed_before_one_epoch``
+     - the STEER puts the channels at 20 ms on their bit edges and the seed dump spans 20 epochs,
+       while the seed post sets 1 ms, with ``ctrl[4]`` clear at 1 ms or with ``ctrl[4]`` at 20 ms.
+       The seeded A and P must be scaled to one epoch, the 20 ms dump before the seed post lands
+       must be held out as above, and the 1 ms amplitude must lie within a factor of 1.5 of the
+       prompt magnitude, with lock and no slip. With ``ctrl[4]`` the channels must also reach the
+       true ``bit_phase`` and 20 ms with the dumps on the bit edges
+   * - ``test_one_epoch_after_long_seed``
+     - the channels track at 20 ms and are handed over again at epoch 810 by LOOPS off, a STEER of
+       0.2 Hz that sets 1 ms, and LOOPS on, so that the seed dump spans 20 epochs and one 1 ms dump
+       (two on channels 4 to 7, whose posts are held an epoch) comes before the seed post lands.
+       The seed must keep the scaled prompt, those dumps must be held out as above, and A must
+       stay within a factor of 1.5 of its value before the handover, with lock and no slip
    * - ``test_random_skips_keep_alignment``
      - two runs of 24 C/A channels (six each at 20, 10, 5 and 2 ms, 2,000 epochs) and two of 12
        L5 channels (six each at 10 and 20 ms, 2,600 epochs) at 40 dB-Hz. Each channel draws from

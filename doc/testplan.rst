@@ -283,6 +283,18 @@ Scenarios
    * - A channel without sync that a STEER put at 20 ms before its first LOOPS keeps the amplitude seeded from a 20 ms dump, and its C/N0 and phase jitter match a control run on the same noise
      - ``loop::test_seed_after_long_steer``
      -
+   * - A seed from a first long dump of 19 epochs is scaled to 20 ms and tracks like a seed from 20 epochs
+     - ``loop::test_seed_from_short_long_dump``
+     -
+   * - A seed from a 10 ms dump at a 20 ms target is scaled to 20 ms, and the 10 ms dump before its post lands is held out
+     - ``loop::test_seed_at_other_length``
+     -
+   * - A seed from a 20 ms dump whose post sets 1 ms is scaled to one epoch, and the 20 ms dump before its post lands is held out
+     - ``loop::test_seed_before_one_epoch``
+     -
+   * - The 1 ms dumps of a pending STEER after a seed at the long length are held out of the smoothing and the filters
+     - ``loop::test_one_epoch_after_long_seed``
+     -
    * - Random hidden dumps, late and lost posts and gaps keep C/A long dumps on the bit edges and L5 dumps on the NH20 code, land the long length once, rescale at the first long dump taken and keep C/N0 blocks of the dumps that span the long length
      - ``loop::test_random_skips_keep_alignment``
      -
