@@ -220,6 +220,7 @@ module cph_loop_core
   logic [31:0] span_power;
   logic [23:0] seed_amp;
 
+  // the first dump after OPEN spans no whole epoch and is taken as one
   assign seed_span = (align_i.epochs == '0 || align_i.epochs > 5'(MaxSpan)) ? 5'd1 :
       align_i.epochs;
   assign seed_coh = sync_pending ? Coh1 : coh_target;
@@ -636,6 +637,6 @@ module cph_loop_core
   `CPH_ASSERT(CoreCordicStartFree, cordic_start |-> !cordic_busy)
   `CPH_ASSERT(AmpSeedAfterCordic, mul_valid && mul_tag == TagAmp |-> $past(cordic_done_q))
   `CPH_ASSERT(CoreSumsHeld, step != CoreIdle |-> $stable({early_i, prompt_i, late_i}))
-  `CPH_ASSERT(CoreSeedSpan, step == CoreSeedSet |-> align_i.epochs inside {[1 : MaxSpan]})
+  `CPH_ASSERT(CoreSeedSpan, step == CoreSeedSet |-> align_i.epochs <= 5'(MaxSpan))
 
 endmodule
