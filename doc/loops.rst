@@ -421,10 +421,10 @@ A seed from a dump of k epochs is scaled to the length that the seed post sets, 
 length over k and P by its square, through the shared multiplier and a constant table for each k.
 A channel without synchronization pending therefore holds values of the long length from the seed
 on and is never rescaled. Until the seed post lands, the channel can still dump at another length
-(that of a STEER, or one epoch where a STEER to one epoch is pending). Such a dump, and any other
-dump whose span differs from the length that the smoothed values hold, is left out of the
-smoothing and out of the filters. Only a dump at the long length may be shorter than L epochs and
-still be used.
+(one epoch, or the length that an earlier STEER set). Such a dump, and any other dump whose span
+differs from the length that the smoothed values hold, is left out of the smoothing and out of the
+filters. A dump at the long length that spans more than one epoch is used even when it is shorter
+than L epochs.
 
 The z-domain design keeps its gain margins as long as BnT stays small. Firmware may program the
 following bandwidths, which are the limits that the loop testbench checks for gain margin and, at
@@ -466,7 +466,9 @@ effect from its epoch sample on, after any STEER applied there. ``off`` is the c
 base in 2^-8 units, less c6 times the carrier FCW / 64 without rounding the quotient (two products
 to 2^-14 code FCW, rounded once), which is the aid that the following updates add to the code sum.
 ``acc`` starts at zero. The amplitude starts at the CORDIC magnitude of the prompt and the
-quadrature at half of it, so a channel handed over in lock is declared locked within a few dumps.
+prompt power at the power of the dump, both scaled to the length that the seed post sets (see
+Coherent lengths), and the quadrature at half the amplitude, so a channel handed over in lock is
+declared locked within a few dumps.
 The seed post repeats the ``*_next`` FCWs exactly and sets the coherent length to one epoch while
 synchronization is pending, or else to the length from ``ctrl[7:5]``. Every later post carries the
 loops' own length again while a processed dump reports another, so a seed post that a later post
