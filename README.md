@@ -243,8 +243,8 @@ RTL runs in parallel).
 | `make sta-top` fails hold at WC by 3.3 ps on `sample_strobe_i` into `cph_fe` | the port delays count from the clock at the first register that the timer lists. In the `cph_fe` layout that register is one of its own, and at the top it is another unit's register whose clock arrives 96 ps before that of the `stamp_q` flops of `cph_fe` once the unit trees are balanced, so the minimum input delay of 2% of the period leaves -3.3 ps against +17.6 ps in the unit layout. Every path between units meets setup and hold at both corners. The top's port reference or a larger input hold margin in the `cph_fe` layout has not been tried |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
-| Loops: a seed from a dump whose span differs from the length of the dumps that follow starts with the PLL and DLL gains off by that ratio | found by reading the RTL against the loops document, not measured by a test. The seed takes A and P from its own dump, so they scale with its k epochs. A seed from a first long dump of k < L epochs is rescaled by L at the next long dump and leaves A k times and P k^2 times too high (PLL gain 1/k, DLL gain 1/k^2). A seed from a dump at another length than `ctrl[7:5]` (10 against 20 ms) or at the long length while the length that follows is one epoch (`ctrl[7:5]` of 1 ms, or synchronization pending) leaves the gains up to L (PLL) and L^2 (DLL) times too low. The gains come back as the smoothing converges. At the default smoothing shift of 6 the PLL gain is within 10% after about 150 to 330 dumps, and the DLL gain after up to about 530. A seed from a dump that spans the whole long length of `ctrl[7:5]` is exact |
-| Loops: one-epoch dumps that follow a seed at the long length enter the long filters | found by reading the RTL, not measured. LOOPS on a channel that dumps at the long length while a STEER to one epoch is pending seeds from the last long dump and posts the long length again. The one or two 1 ms dumps before that post lands reach the filters at 1/L (PLL) and 1/L^2 (DLL) of their weight, where the dumps before a first long dump are held out of the filters |
+| Loops: a dump that is held out after a seed whose post sets 1 or 5 ms can declare phase lock and release the FLL on a channel that is not locked | found by reading the RTL and measured on a probe bench that is not part of the suite. A held dump skips the smoothing but still runs the lock test on the seeded amplitude A and quadrature B, and B is seeded as A / 2, so A > 2B holds exactly when A is odd. A is always even for seeds at 2, 4, 10 and 20 ms. A held dump follows a seed where `ctrl[7:5]` is 5 ms without `ctrl[4]` (the 1 ms dump where the seed post lands) and where the seed post sets 1 ms while a STEER holds the channel at a longer length. On the probe, 17 of 36 C/A channels seeded for 5 ms at 45 dB-Hz locked on the held dump, and with a 15 Hz frequency error the lock held for 117 to 153 dumps with the FLL off. The lock clears only when A falls below B. A held dump never enters a C/N0 block |
+| Loops: the first one-epoch dump after a held long dump takes an FLL error over (L + 1) / 2 epochs as one epoch | found by reading the RTL and measured on the same probe bench. The held dump still becomes the angle and sign history, and the next dump is not marked as skipped because its interval is one epoch. At 20 ms and a 10 Hz error the frequency steps of that dump were 0.29 to 0.61 Hz, about ten times a one-epoch step, and the angle step aliases above about 24 Hz. A seed from a long dump that is followed by a 1 ms dump loads the same history. Bit sync takes at most one extra count from it, which its thresholds absorb |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
 | Three planted faults are waived, one of the engine's 36 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
