@@ -102,8 +102,8 @@ folder where the row says `all`), and the rows share the compiled Verilator runt
 a file in `dv/mutants/equiv` is proved equivalent by yosys-abc `dsec` on both sides of the unit from
 any common power-up state.
 
-One `.ci/run` of this revision's code from a fresh clone with an empty HOME took 35 minutes on
-eight cores: 378 tests passed with 19 expected failures, every proof passed, and the 67 planted
+One `.ci/run` of b936ffb, whose loop RTL and loop tests are older than this revision's, from a
+fresh clone with an empty HOME took 35 minutes on eight cores: 378 tests passed with 19 expected failures, every proof passed, and the 67 planted
 fault rows took 251 s. Nothing else ran beside it.
 
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
@@ -115,8 +115,9 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 Release 1.0 is not claimed yet. The block has every feature of the specification. A release needs a
 passing layout of every unit from one config and SDC, a pass of `make sta-top` on those layouts,
 which times the paths between the units, and a gate-level pass of the reduced netlist. On this
-revision every unit has a passing layout, the gate-level run passes and the full-size synthesis
-ran, but `make sta-top` fails hold at WC by 3.3 ps on a top-level input port (see known issues).
+revision only `cph_code` has a passing layout. The other layouts, the full-size synthesis, the
+gate-level run and the last `make sta-top`, which failed hold at WC by 3.3 ps on a top-level input
+port (see known issues), ran from commits whose `rtl/loop` differs from this revision's.
 
 ## Measured results
 
@@ -141,7 +142,7 @@ ran, but `make sta-top` fails hold at WC by 3.3 ps on a top-level input port (se
 | layout, `cph_loop` at one engine | same | 31,689 cells, 0 unrouted nets, 0 DRC violations, setup slack +516.2 ps (WC) and +833.2 ps (BC), hold slack +56.4 ps (WC) and +23.0 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`); detailed routing took 36 minutes at six threads and peaked at 13.0 GB | `make pnr` (`pnr-cph_loop`) |
 | layout, `cph_corr` at one engine | same | 38,332 cells, 0 unrouted nets, 0 DRC violations, setup slack +451.4 ps (WC) and +1,249.2 ps (BC), hold slack +56.9 ps (WC) and +9.2 ps (BC), at 30% utilization with a macro halo of 4.5 um (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`); detailed routing took 30 minutes at six threads and peaked at 17.7 GB | `make pnr` (`pnr-cph_corr`) |
 | joined timing of the unit layouts | no negative setup or hold slack at WC and BC | failed at WC: setup slack +585.9 ps (+647.5 ps across units), hold slack -3.3 ps on the input port `sample_strobe_i` into `cph_fe` (+56.6 ps across units); passed at BC with setup +715.2 ps (+1,352.3 ps across units) and hold +8.3 ps (+69.6 ps across units) | `make sta-top` |
-| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (2,652 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (538 s), on the reduced netlist (162,454 cells) synthesized from 301be51, whose RTL is this revision's; the RTL form of this revision with unwritten words unknown passes (87 s) | `make gate`, `make gate-rtl` |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (2,652 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (538 s), on the reduced netlist (162,454 cells) synthesized from 301be51, whose `rtl/loop` differs from this revision's; the RTL form of 301be51 with unwritten words unknown passes (87 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.6% of lines and 99.0% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30 drawn, 6 placed in the correlator's alignment logic and 1 in the acquisition's search-time count, at most two waived | 34 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; the placed row m68 is killed by `dv/unit/acq` test_abort_and_reset in 60 s inside the CI run; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 431 s inside the CI run | `make mutants` |
@@ -158,16 +159,16 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 | 47 | 0.973 / 0.996 | 0.00302 / 0.00322 | 1.006 / 0.991 | 0.00308 / 0.00322 |
 | 50 | 0.693 / 0.703 | 0.00232 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
 
-The seven layouts ran in one build tree from commits e988bbe, 9b33716 and 301be51, whose RTL
-differs from this revision's only in `rtl/loop/cph_loop_core.sv`. Only `cph_loop` contains that
-file, and its layout ran from 301be51, whose RTL is this revision's. `cph_code`, `cph_corr` and
-`cph_host` were synthesized from e988bbe, and `cph_fe`, `cph_acq` and `cph_meas` from 9b33716.
+The `cph_code` layout ran from 1bc104b, whose RTL is this revision's. The other six layouts and
+`make sta-top` ran in one build tree from commits whose RTL differs from this revision's only in
+`rtl/loop`: `cph_loop` from 301be51, `cph_corr` and `cph_host` from e988bbe, and `cph_fe`,
+`cph_acq` and `cph_meas` from 9b33716.
 
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
 
-Cells and area per unit of the full-size default build (`make synth` from 301be51, whose RTL is
-this revision's, the units kept as hierarchy, `cph_code` counted apart from the rest of `cph_corr`).
+Cells and area per unit of the full-size default build (`make synth` from 301be51, whose `rtl/loop`
+differs from this revision's, the units kept as hierarchy, `cph_code` counted apart from the rest of `cph_corr`).
 Before the slot state, sums, mailbox, snapshot banks and loop configuration moved into register files
 the same build was 818,578 cells and 126,467 µm².
 
