@@ -124,7 +124,7 @@ Whether the FLL is applied makes no difference. Apart from seeds and dropped cha
 therefore take at most one dump per 90 cycles, and each block of 2^n dumps of a channel adds 12
 cycles at its last dump. The longest burst, 36 dumps in one sample that all end a C/N0 block, has its last post 3,672 cycles after
 the first dump event while the port is free (the first take one cycle after the event, then 35 x
-102 + 101 cycles). The waits for the mailbox port add to this, up to 3,709 cycles in
+102 + 101 cycles). The waits for the mailbox port add to this, up to 3,708 cycles in
 ``test_jitter_ca``, against a budget of 20,000 cycles.
 
 At the end of processing the result is committed only if the channel is still in loop mode, no
@@ -1005,7 +1005,7 @@ are checked for stability only.
 At Bn T 0.3 (15 Hz at 20 ms) the PLL is stable from 0.3714 to 1.9726 times its nominal gain.
 
 In ``test_jitter_ca``, whose correlator model holds the mailbox port in random bursts, a burst of 36
-dumps is posted within 3,709 cycles of its first dump event. ``test_dump_cycles`` keeps the port free
+dumps is posted within 3,708 cycles of its first dump event. ``test_dump_cycles`` keeps the port free
 and requires the cycles of the table under dump processing for every take, with the FLL kept on half
 of the channels, a LOOPS off while a channel is queued and while it is in process, and a generation
 change at a block end, which leaves the block open for the next dump. The other tests cover FLL pull-in from a 60 Hz

@@ -126,7 +126,7 @@ port (see known issues), ran from commits whose `rtl/loop` differs from this rev
 | TIC record set in memory | 37 records within 500 cycles of the TIC strobe | 319 cycles | `make test`, `dv/top` test_tic_all_channels |
 | PLL phase jitter, 35 to 50 dB-Hz (PLL 15 Hz, 1 ms) | within 15% of theory | within 6.8% for C/A and L5, no cycle slip | `make test`, `dv/unit/loop` test_jitter_ca, test_jitter_l5 |
 | DLL code jitter, 35 to 50 dB-Hz (DLL 1 Hz, 1 chip) | within 15% of theory | within 14.7% (C/A at 44 dB-Hz), all other points within 9.2% | same tests |
-| 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,709 cycles from the first dump event to the last post | `make test`, `dv/unit/loop` test_jitter_ca |
+| 36 simultaneous dumps through the loops | updates posted within 20,000 cycles | 3,708 cycles from the first dump event to the last post | `make test`, `dv/unit/loop` test_jitter_ca |
 | coherent lengths of 5 and 20 ms (C/A) and 10 and 20 ms (L5) at 40 dB-Hz | lock held without a slip over 200 long dumps | no slip, jitter from the first long dump within 8.2% of theory at the programmed bandwidth, C/A at 1 ms before the change within 5.5%; 20 ms C/A also closed-loop at the top level | `make test`, `dv/unit/loop` test_coherent_*, `dv/track` test_long_coherent_ca |
 | noise-free code error of the loops against a floating-point loop on the same integer sums | within 5e-6 chip | 1.2e-7 chip at both handover points | `make test`, `dv/unit/loop` test_code_bias_float |
 | C/N0 estimate, 35 to 50 dB-Hz at 1, 10 and 20 ms | within 0.1 dB of the estimator on the same sums, within 1 dB of the truth | within 0.027 dB of the estimator, block means within 0.54 dB of the truth | `make test`, `dv/unit/loop` test_cn0_estimator |
