@@ -9,7 +9,8 @@ polls the ring found R10 to R12. Working through the mailbox in register files a
 read by beat found R13 to R16, and a review of the loop arithmetic and estimators against
 floating-point models found R17 to R20. Tests at the ports with short codes, a steady record load and
 commands timed to the cycle around a visit found R21 to R24, a reading of the fix of R22 found R25,
-and loop channels timed to hold the loops just behind a channel's dumps found R26. The last column names the test or run that
+loop channels timed to hold the loops just behind a channel's dumps found R26, and a reading of the
+loop seed against the coherent lengths found R27. The last column names the test or run that
 covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/<folder>``,
 ``dv/top`` (``top``) or ``dv/track`` (``track``).
 
@@ -222,6 +223,11 @@ covers each row. Test names are ``folder::test``, where the folder is ``dv/unit/
      - high
      - A loop post gives the secondary index less the epoch count, and the engine adds the epoch count of the epoch where the post lands. Every mailbox entry reports the epoch count modulo 20 and the index of its dump epoch and the length and epochs of its interval, and the loops post the phase and their own coherent length until a dump shows both in effect. The dump interval is formed from 16 bits and saturates. A dump enters the C/N0 block only if the epochs of its own interval equal the length in effect.
      - ``corr::test_loop_offset_lands_late``, ``corr::test_loop_offset_at_dump_visit``, ``corr::test_align_past_16_bit_epochs``, ``loop::test_late_posts_keep_bit_edges``, ``loop::test_long_gap_alias``, ``loop::test_skip_before_first_long``, ``loop::test_skipped_nh_phase_dump``, ``loop::test_first_long_one_epoch``, ``loop::test_length_post_lost``, ``corr::test_align_epochs_of_interval``, ``loop::test_partial_first_long_block``, ``loop::test_random_skips_keep_alignment``, ``top::test_sync_under_loop_load``, ``top::test_l5_sync_under_loop_load``, ``top::test_sync_under_overload``, the ``loop_index_loaded`` assertion of ``cph_corr_engine``, ``make formal`` (``formal/corr``)
+   * - R27
+     - A loop channel is seeded from a dump whose span differs from the length of the dumps that follow: a first long dump of k < L epochs, a dump at another length than ``ctrl[7:5]``, or a long dump followed by 1 ms dumps. The seed took A and P from its own dump and the next long dump rescaled them by L, so a seed from 19 of 20 epochs left A 19 times and P 361 times too high, and the other cases left the PLL and DLL gains up to L and L^2 times too low. One-epoch dumps after a seed at the long length entered the long filters.
+     - medium
+     - The seed scales A and B by the length that its post sets over k and P by its square, and sets the long sums whenever that post sets the long length. A dump whose span differs from the length of the smoothed values, other than a dump at the long length of more than one epoch, is left out of the smoothing and the filters.
+     - ``loop::test_seed_from_short_long_dump``, ``loop::test_seed_at_other_length``, ``loop::test_seed_before_one_epoch``, ``loop::test_one_epoch_after_long_seed``, ``loop::test_rehandover_at_long_length``, ``loop::test_seed_after_long_steer``
 
 Anti-jam front end
 ------------------

@@ -861,7 +861,7 @@ a mean removes over the window. The limit is 15% of theory throughout.
      - 8
      - 1.949
      - 1.801
-     - 0.01117
+     - 0.01118
      - 0.01124
 
 .. list-table:: 1 ms before the change
@@ -887,15 +887,15 @@ a mean removes over the window. The limit is 15% of theory throughout.
      - 0.02449
    * - L5 10 ms (no limit)
      - 20.01, 5.00
-     - 2.468
+     - 2.467
      - 2.529
-     - 0.01815
+     - 0.01816
      - 0.01732
    * - L5 20 ms (no limit)
      - 10.00, 2.50
-     - 2.780
+     - 2.784
      - 1.763
-     - 0.01218
+     - 0.01219
      - 0.01225
 
 In the L5 20 ms test one channel in eight still rings from an FLL step at its start in the last
@@ -1012,5 +1012,7 @@ change at a block end, which leaves the block open for the next dump. The other 
 Doppler error, C/A bit sync against the true bit edges of all 36 channels, L5 NH20 sync from each of
 the 20 starting phases, the pilot polarity (``sec_sync`` and ``pilot_inv`` of 8 channels synchronized
 from both carrier polarities, 16 of 16 correct), seeding from ``*_next`` after a STEER and LOOPS before
-the epoch, a generation change during processing, LOOPS off during processing, and LOOPS off, STEER
-and LOOPS on inside one processing window.
+the epoch, a generation change during processing, LOOPS off during processing, LOOPS off, STEER
+and LOOPS on inside one processing window, LOOPS writes of channels without dumps that meet the
+reads and write-backs of the channels in process, and C/A channels handed over again while they
+dump at 20 ms, whose amplitude, C/N0 and phase jitter must match a run without the handover.
