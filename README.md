@@ -102,9 +102,10 @@ folder where the row says `all`), and the rows share the compiled Verilator runt
 a file in `dv/mutants/equiv` is proved equivalent by yosys-abc `dsec` on both sides of the unit from
 any common power-up state.
 
-One `.ci/run` of b936ffb, whose loop RTL and loop tests are older than this revision's, from a
-fresh clone with an empty HOME took 35 minutes on eight cores: 378 tests passed with 19 expected failures, every proof passed, and the 67 planted
-fault rows took 251 s. Nothing else ran beside it.
+One `.ci/run` of 63b48de, whose code is this revision's (the later commits change only documents),
+from a fresh clone with an empty HOME took 95 minutes on three cores at low priority beside the
+layout runs: 382 tests passed with 19 expected failures, every proof passed, and the 67 planted
+fault rows took 927 s.
 
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
@@ -143,9 +144,9 @@ port (see known issues), ran from commits whose `rtl/loop` differs from this rev
 | layout, `cph_corr` at one engine | same | 38,332 cells, 0 unrouted nets, 0 DRC violations, setup slack +451.4 ps (WC) and +1,249.2 ps (BC), hold slack +56.9 ps (WC) and +9.2 ps (BC), at 30% utilization with a macro halo of 4.5 um (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`); detailed routing took 30 minutes at six threads and peaked at 17.7 GB | `make pnr` (`pnr-cph_corr`) |
 | joined timing of the unit layouts | no negative setup or hold slack at WC and BC | failed at WC: setup slack +585.9 ps (+647.5 ps across units), hold slack -3.3 ps on the input port `sample_strobe_i` into `cph_fe` (+56.6 ps across units); passed at BC with setup +715.2 ps (+1,352.3 ps across units) and hold +8.3 ps (+69.6 ps across units) | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (2,652 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (538 s), on the reduced netlist (162,454 cells) synthesized from 301be51, whose `rtl/loop` differs from this revision's; the RTL form of 301be51 with unwritten words unknown passes (87 s) | `make gate`, `make gate-rtl` |
-| coverage | 90% of lines and branches, every cover point of the test plans | 99.6% of lines and 99.0% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
-| planted faults, engine | 30 drawn, 6 placed in the correlator's alignment logic and 1 in the acquisition's search-time count, at most two waived | 34 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; the placed row m68 is killed by `dv/unit/acq` test_abort_and_reset in 60 s inside the CI run; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
-| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 60 rows in 431 s inside the CI run | `make mutants` |
+| coverage | 90% of lines and branches, every cover point of the test plans | 99.4% of lines and 98.8% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
+| planted faults, engine | 30 drawn, 6 placed in the correlator's alignment logic and 1 in the acquisition's search-time count, at most two waived | 34 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; the placed row m68 is killed by `dv/unit/acq` test_abort_and_reset in 70 s inside the CI run; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
+| planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 67 rows of both tables in 927 s inside the CI run | `make mutants` |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
@@ -249,7 +250,7 @@ RTL runs in parallel).
 | Loops: the first one-epoch dump after a held long dump takes an FLL error over (L + 1) / 2 epochs as one epoch | found by reading the RTL and measured on the same probe bench. The held dump still becomes the angle and sign history, and the next dump is not marked as skipped because its interval is one epoch. At 20 ms and a 10 Hz error the frequency steps of that dump were 0.29 to 0.61 Hz, about ten times a one-epoch step, and the angle step aliases above about 24 Hz. A seed from a long dump that is followed by a 1 ms dump loads the same history. Bit sync takes at most one extra count from it, which its thresholds absorb |
 | L5 at 20 ms: the 1 ms loop before the long length can still ring from an FLL step at start-up | in `dv/unit/loop` test_coherent_l5_20ms one channel in eight shows 6.3 degrees over the last second before the change and the 1 ms PLL jitter of that window is 58% above theory (reported, not limited); the long length waits 1.5 s after lock and its jitter from the first long dump is within 8.2% |
 | The chip-continuity proof holds with the secondary codes at zero, the hold-off proof with a coherent length of one epoch and a stand-in code generator, and the record-path proof with one engine and TIC sets of up to three records | the reference models of the harnesses model no more |
-| Three planted faults are waived, one of the engine's 36 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
+| Three planted faults are waived, one of the engine's 37 and two of the anti-jam block's 30, and six are proved equivalent | m10 pads bits that only an illegal secondary index reaches, m40 changes the reset value of a flag that every frame reloads before it can matter, and m57 narrows a cast that only drops copies of the sign bit, which the equivalence proof cannot show because it starts from any register state, where the shift register can hold other values (reasons in `dv/mutants/waived.tsv`); m22 and m25 change a bit that the truncation of a sum drops, m38 writes a reset zero as `1'b0`, m42 and m56 move a clamp bound onto the value the clamp returns, and m55 weakens an assertion that the clamped window shift meets either way, all proved by sequential equivalence of the unit with yosys-abc `dsec`, from any common power-up state |
 | L5 NH20 sync needs a run of 20 dumps one epoch apart | a dump that the loops skip restarts the NH20 window, so an L5 channel with `ctrl[4]` whose dumps the loops skip more often than about once in 21 epochs does not reach NH20 sync (a review bench skipping one dump in 7 saw no sync in 3,700 epochs, one in 23 synced every channel). C/A bit sync likewise gains nothing from a dump whose predecessor was skipped: in `dv/top` test_sync_under_overload, fourteen channels tracking a 31-chip code left 837 of 4,606 dumps without an update and 8 of the 14 reached bit sync in the run, with no wrong bit phase. Skips at that rate need a sustained overload of the loops, which comes only from many loop channels with codes far shorter than 1 ms |
 | Anti-jam model: at J/N 20 dB the zero of one CW at reset does not converge within 1e-3 (`dv/aj/model` test_cw_zero_converges_at_reset, 2 cases at 0.5 and -18 MHz, expected failures) | the gradient noise of `mu_shift` 10 moves the zero up to 5.1e-3 from the tone, though the output stays within 0.5 dB of the noise |
 | Anti-jam model: every section's zero passes the bound of the reset values while it acquires a CW (`dv/aj/model` test_zero_stays_inside_bound_at_reset, 6 cases of J/N 20, 35 and 50 dB at 0.5 and -18 MHz, expected failures) | each section overshoots to \|z0\| = 1.04 to 1.06 while it acquires the tone, and sections 1 and 2 rest at 1.02 to 1.03 on the output of section 0, past the pole's limit that the specification says the bound keeps |
