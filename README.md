@@ -116,8 +116,8 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 Release 1.0 is not claimed yet. The block has every feature of the specification. A release needs a
 passing layout of every unit from one config and SDC, a pass of `make sta-top` on those layouts,
 which times the paths between the units, and a gate-level pass of the reduced netlist. On this
-revision `cph_code`, `cph_host` and `cph_loop` have passing layouts. The other layouts, the full-size synthesis, the
-gate-level run and the last `make sta-top`, which failed hold at WC by 3.3 ps on a top-level input
+revision `cph_code`, `cph_host` and `cph_loop` have passing layouts and the gate-level run passes.
+The other layouts, the full-size synthesis and the last `make sta-top`, which failed hold at WC by 3.3 ps on a top-level input
 port (see known issues), ran from commits whose `rtl/loop` differs from this revision's.
 
 ## Measured results
@@ -143,7 +143,7 @@ port (see known issues), ran from commits whose `rtl/loop` differs from this rev
 | layout, `cph_loop` at one engine | same | 34,159 cells, 0 unrouted nets, 0 DRC violations, setup slack +543.3 ps (WC) and +858.3 ps (BC), hold slack +46.6 ps (WC) and +30.5 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`); detailed routing took 86 minutes at four threads beside other runs and peaked at 12.6 GB | `make pnr` (`pnr-cph_loop`) |
 | layout, `cph_corr` at one engine | same | 38,332 cells, 0 unrouted nets, 0 DRC violations, setup slack +451.4 ps (WC) and +1,249.2 ps (BC), hold slack +56.9 ps (WC) and +9.2 ps (BC), at 30% utilization with a macro halo of 4.5 um (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`); detailed routing took 30 minutes at six threads and peaked at 17.7 GB | `make pnr` (`pnr-cph_corr`) |
 | joined timing of the unit layouts | no negative setup or hold slack at WC and BC | failed at WC: setup slack +585.9 ps (+647.5 ps across units), hold slack -3.3 ps on the input port `sample_strobe_i` into `cph_fe` (+56.6 ps across units); passed at BC with setup +715.2 ps (+1,352.3 ps across units) and hold +8.3 ps (+69.6 ps across units) | `make sta-top` |
-| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (2,652 s in Icarus) and the control outputs were known on every cycle after reset from X with traffic (538 s), on the reduced netlist (162,454 cells) synthesized from 301be51, whose `rtl/loop` differs from this revision's; the RTL form of 301be51 with unwritten words unknown passes (87 s) | `make gate`, `make gate-rtl` |
+| gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (5,131 s in Icarus beside the layout runs) and the control outputs were known on every cycle after reset from X with traffic (874 s), on the reduced netlist (164,747 cells) synthesized from 1bc104b, whose RTL is this revision's; the RTL form of 1bc104b with unwritten words unknown passes (191 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.4% of lines and 98.8% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30 drawn, 6 placed in the correlator's alignment logic and 1 in the acquisition's search-time count, at most two waived | 34 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; the placed row m68 is killed by `dv/unit/acq` test_abort_and_reset in 70 s inside the CI run; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57); all 67 rows of both tables in 927 s inside the CI run | `make mutants` |
@@ -187,7 +187,7 @@ the same build was 818,578 cells and 126,467 µm².
 | total | 409,770 | 89,880 |
 
 The layout takes units one at a time because the whole block does not fit one layout run: even at
-one engine and 32 correlators it is 162,454 cells (`make synth-reduced`). `make pnr` lays out every unit
+one engine and 32 correlators it is 164,747 cells (`make synth-reduced`). `make pnr` lays out every unit
 from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), each at the parameters of its
 instance in a top of one engine and eight acquisition correlators. Every port but `time_mark_i` has
 input and output delays of 30% of the period (maximum) and 2% (minimum), counted from the clock at
