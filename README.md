@@ -116,7 +116,7 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 Release 1.0 is not claimed yet. The block has every feature of the specification. A release needs a
 passing layout of every unit from one config and SDC, a pass of `make sta-top` on those layouts,
 which times the paths between the units, and a gate-level pass of the reduced netlist. On this
-revision `cph_code`, `cph_corr`, `cph_host` and `cph_loop` have passing layouts and the gate-level run passes.
+revision every unit but `cph_acq` has a passing layout and the gate-level run passes.
 The other layouts, the full-size synthesis and the last `make sta-top`, which failed hold at WC by 3.3 ps on a top-level input
 port (see known issues), ran from commits whose `rtl/loop` differs from this revision's.
 
@@ -136,7 +136,7 @@ port (see known issues), ran from commits whose `rtl/loop` differs from this rev
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
 | synthesis, default build | 360 MHz at the slow corner | 409,770 cells, 89,880 µm², 81,752 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -337.1 ps at WC on the unbuffered fanout of a command flop of the host into the write data of a mailbox macro of engine 3, +797.9 ps after `repair_design` (+1,123.4 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,339 cells, 0 unrouted nets, 0 DRC violations, setup slack +819.8 ps (WC) and +1,396.8 ps (BC), hold slack +47.4 ps (WC) and +22.8 ps (BC) | `make pnr` (`pnr-cph_code`) |
-| layout, `cph_fe` | same | 44,399 cells, 0 unrouted nets, 0 DRC violations, setup slack +585.2 ps (WC) and +716.0 ps (BC), hold slack +59.4 ps (WC) and +17.6 ps (BC); detailed routing took 41 minutes at six threads and peaked at 15.0 GB | `make pnr` (`pnr-cph_fe`) |
+| layout, `cph_fe` | same | 44,399 cells, 0 unrouted nets, 0 DRC violations, setup slack +585.2 ps (WC) and +716.0 ps (BC), hold slack +59.4 ps (WC) and +17.6 ps (BC); detailed routing took 62 minutes at eight threads beside other runs and peaked at 15.8 GB | `make pnr` (`pnr-cph_fe`) |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`); detailed routing took 26 minutes at four threads and peaked at 11.2 GB | `make pnr` (`pnr-cph_acq`) |
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC); detailed routing took 48 minutes at two threads beside other runs and peaked at 4.5 GB | `make pnr` (`pnr-cph_host`) |
@@ -160,10 +160,10 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 | 47 | 0.973 / 0.996 | 0.00302 / 0.00322 | 1.006 / 0.991 | 0.00308 / 0.00322 |
 | 50 | 0.693 / 0.703 | 0.00232 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
 
-The layouts of `cph_code`, `cph_corr`, `cph_host` and `cph_loop` ran in one build tree from 1bc104b,
-whose RTL is this revision's. The other three layouts ran in another build tree from 9b33716, whose
-RTL differs from this revision's only in `rtl/loop`. The last `make sta-top` joined them with
-layouts of `cph_code`, `cph_corr` and `cph_host` from e988bbe and of `cph_loop` from 301be51.
+Every layout but that of `cph_acq` ran in one build tree from 1bc104b, whose RTL is this revision's.
+The `cph_acq` layout ran in another build tree from 9b33716, whose RTL differs from this revision's
+only in `rtl/loop`. The last `make sta-top` joined it with layouts of `cph_fe` and `cph_meas` from
+9b33716, of `cph_code`, `cph_corr` and `cph_host` from e988bbe and of `cph_loop` from 301be51.
 
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
