@@ -117,7 +117,7 @@ Release 1.0 is not claimed yet. The block has every feature of the specification
 passing layout of every unit from one config and SDC, a pass of `make sta-top` on those layouts,
 which times the paths between the units, and a gate-level pass of the reduced netlist. On this
 revision every unit but `cph_acq` has a passing layout and the gate-level run passes.
-The other layouts, the full-size synthesis and the last `make sta-top`, which failed hold at WC by 3.3 ps on a top-level input
+The `cph_acq` layout and the last `make sta-top`, which failed hold at WC by 3.3 ps on a top-level input
 port (see known issues), ran from commits whose `rtl/loop` differs from this revision's.
 
 ## Measured results
@@ -134,7 +134,7 @@ port (see known issues), ran from commits whose `rtl/loop` differs from this rev
 | search of one PRN, 21 Doppler × 4,000 code bins | at most 5.5 M cycles | 5,376,380 cycles (capture of 1.44 M cycles apart) | `make test`, `dv/unit/acq` test_full_search |
 | detection at 42 dB-Hz | at least 95% | 200 of 200 seeds on the bit-exact model; the RTL bit-exact with it and detected on the eight smallest-margin seeds (0.55 to 0.96 dB) and on the full search | `make test`, `dv/unit/acq` test_detection_rate |
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
-| synthesis, default build | 360 MHz at the slow corner | 409,770 cells, 89,880 µm², 81,752 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -337.1 ps at WC on the unbuffered fanout of a command flop of the host into the write data of a mailbox macro of engine 3, +797.9 ps after `repair_design` (+1,123.4 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
+| synthesis, default build | 360 MHz at the slow corner | 413,080 cells, 90,163 µm², 81,785 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -337.1 ps at WC on the unbuffered fanout of a command flop of the host into the write data of a mailbox macro of engine 3, +797.9 ps after `repair_design` (+1,124.7 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,339 cells, 0 unrouted nets, 0 DRC violations, setup slack +819.8 ps (WC) and +1,396.8 ps (BC), hold slack +47.4 ps (WC) and +22.8 ps (BC) | `make pnr` (`pnr-cph_code`) |
 | layout, `cph_fe` | same | 44,399 cells, 0 unrouted nets, 0 DRC violations, setup slack +585.2 ps (WC) and +716.0 ps (BC), hold slack +59.4 ps (WC) and +17.6 ps (BC); detailed routing took 62 minutes at eight threads beside other runs and peaked at 15.8 GB | `make pnr` (`pnr-cph_fe`) |
 | layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`); detailed routing took 26 minutes at four threads and peaked at 11.2 GB | `make pnr` (`pnr-cph_acq`) |
@@ -168,22 +168,22 @@ only in `rtl/loop`. The last `make sta-top` joined it with layouts of `cph_fe` a
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
 
-Cells and area per unit of the full-size default build (`make synth` from 301be51, whose `rtl/loop`
-differs from this revision's, the units kept as hierarchy, `cph_code` counted apart from the rest of `cph_corr`).
+Cells and area per unit of the full-size default build (`make synth` from 1bc104b, whose RTL is this
+revision's, the units kept as hierarchy, `cph_code` counted apart from the rest of `cph_corr`).
 Before the slot state, sums, mailbox, snapshot banks and loop configuration moved into register files
 the same build was 818,578 cells and 126,467 µm².
 
 | unit | cells | area (µm²) |
 |---|---|---|
 | `cph_corr` (four engines, without their code generators) | 74,616 | 30,818 |
-| `cph_acq` (256 correlators) | 204,361 | 35,183 |
-| `cph_loop` | 32,833 | 7,851 |
-| `cph_meas` | 15,835 | 4,369 |
+| `cph_acq` (256 correlators) | 205,834 | 35,275 |
+| `cph_loop` | 34,563 | 8,032 |
+| `cph_meas` | 15,745 | 4,363 |
 | `cph_fe` | 38,282 | 5,430 |
-| `cph_code` (four generators) | 31,036 | 4,473 |
+| `cph_code` (four generators) | 31,233 | 4,489 |
 | `cph_host` | 12,734 | 1,750 |
 | top-level glue | 73 | 6 |
-| total | 409,770 | 89,880 |
+| total | 413,080 | 90,163 |
 
 The layout takes units one at a time because the whole block does not fit one layout run: even at
 one engine and 32 correlators it is 164,747 cells (`make synth-reduced`). `make pnr` lays out every unit
