@@ -116,9 +116,8 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 Release 1.0 is not claimed yet. The block has every feature of the specification. A release needs a
 passing layout of every unit from one config and SDC, a pass of `make sta-top` on those layouts,
 which times the paths between the units, and a gate-level pass of the reduced netlist. On this
-revision every unit but `cph_acq` has a passing layout and the gate-level run passes.
-The `cph_acq` layout and the last `make sta-top`, which failed hold at WC by 3.3 ps on a top-level input
-port (see known issues), ran from commits whose `rtl/loop` differs from this revision's.
+revision every unit has a passing layout, the gate-level run passes and the full-size synthesis
+ran, but `make sta-top` fails hold at WC by 3.3 ps on a top-level input port (see known issues).
 
 ## Measured results
 
@@ -137,12 +136,12 @@ port (see known issues), ran from commits whose `rtl/loop` differs from this rev
 | synthesis, default build | 360 MHz at the slow corner | 413,080 cells, 90,163 µm², 81,785 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -337.1 ps at WC on the unbuffered fanout of a command flop of the host into the write data of a mailbox macro of engine 3, +797.9 ps after `repair_design` (+1,124.7 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,339 cells, 0 unrouted nets, 0 DRC violations, setup slack +819.8 ps (WC) and +1,396.8 ps (BC), hold slack +47.4 ps (WC) and +22.8 ps (BC) | `make pnr` (`pnr-cph_code`) |
 | layout, `cph_fe` | same | 44,399 cells, 0 unrouted nets, 0 DRC violations, setup slack +585.2 ps (WC) and +716.0 ps (BC), hold slack +59.4 ps (WC) and +17.6 ps (BC); detailed routing took 62 minutes at eight threads beside other runs and peaked at 15.8 GB | `make pnr` (`pnr-cph_fe`) |
-| layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`); detailed routing took 26 minutes at four threads and peaked at 11.2 GB | `make pnr` (`pnr-cph_acq`) |
+| layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`); detailed routing took 27 minutes at eight threads beside other runs and peaked at 12.3 GB | `make pnr` (`pnr-cph_acq`) |
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
 | layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC); detailed routing took 48 minutes at two threads beside other runs and peaked at 4.5 GB | `make pnr` (`pnr-cph_host`) |
 | layout, `cph_loop` at one engine | same | 34,159 cells, 0 unrouted nets, 0 DRC violations, setup slack +543.3 ps (WC) and +858.3 ps (BC), hold slack +46.6 ps (WC) and +30.5 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`); detailed routing took 93 minutes at four threads beside other runs and peaked at 12.6 GB | `make pnr` (`pnr-cph_loop`) |
 | layout, `cph_corr` at one engine | same | 38,332 cells, 0 unrouted nets, 0 DRC violations, setup slack +451.4 ps (WC) and +1,249.2 ps (BC), hold slack +56.9 ps (WC) and +9.2 ps (BC), at 30% utilization with a macro halo of 4.5 um (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`); detailed routing took 58 minutes at eight threads beside other runs and peaked at 18.1 GB | `make pnr` (`pnr-cph_corr`) |
-| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | failed at WC: setup slack +585.9 ps (+647.5 ps across units), hold slack -3.3 ps on the input port `sample_strobe_i` into `cph_fe` (+56.6 ps across units); passed at BC with setup +715.2 ps (+1,352.3 ps across units) and hold +8.3 ps (+69.6 ps across units) | `make sta-top` |
+| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | failed at WC: setup slack +585.9 ps (+647.5 ps across units), hold slack -3.3 ps on the input port `sample_strobe_i` into `cph_fe` (+40.8 ps across units); passed at BC with setup +715.2 ps (+1,352.3 ps across units) and hold +8.3 ps (+41.1 ps across units) | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (5,131 s in Icarus beside the layout runs) and the control outputs were known on every cycle after reset from X with traffic (874 s), on the reduced netlist (164,747 cells) synthesized from 1bc104b, whose RTL is this revision's; the RTL form of 1bc104b with unwritten words unknown passes (191 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.4% of lines and 98.8% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30 drawn, 6 placed in the correlator's alignment logic and 1 in the acquisition's search-time count, at most two waived | 34 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; the placed row m68 is killed by `dv/unit/acq` test_abort_and_reset in 70 s inside the CI run; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
@@ -160,10 +159,8 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 | 47 | 0.973 / 0.996 | 0.00302 / 0.00322 | 1.006 / 0.991 | 0.00308 / 0.00322 |
 | 50 | 0.693 / 0.703 | 0.00232 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
 
-Every layout but that of `cph_acq` ran in one build tree from 1bc104b, whose RTL is this revision's.
-The `cph_acq` layout ran in another build tree from 9b33716, whose RTL differs from this revision's
-only in `rtl/loop`. The last `make sta-top` joined it with layouts of `cph_fe` and `cph_meas` from
-9b33716, of `cph_code`, `cph_corr` and `cph_host` from e988bbe and of `cph_loop` from 301be51.
+The seven layouts and `make sta-top` ran in one build tree from 1bc104b, whose RTL is this
+revision's (the later commits change only documents).
 
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
