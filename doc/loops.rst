@@ -124,8 +124,8 @@ Whether the FLL is applied makes no difference. Apart from seeds and dropped cha
 therefore take at most one dump per 90 cycles, and each block of 2^n dumps of a channel adds 12
 cycles at its last dump. The longest burst, 36 dumps in one sample that all end a C/N0 block, has its last post 3,672 cycles after
 the first dump event while the port is free (the first take one cycle after the event, then 35 x
-102 + 101 cycles). The waits for the mailbox port add to this, up to 3,708 cycles in
-``test_jitter_ca``, against a budget of 20,000 cycles.
+102 + 101 cycles). The waits for the mailbox port add to this (``test_jitter_ca`` under
+Verification), against a budget of 20,000 cycles.
 
 At the end of processing the result is committed only if the channel is still in loop mode, no
 LOOPS command for the channel arrived since its take, and the generation of the dump equals
