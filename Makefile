@@ -310,15 +310,18 @@ define orfs_run
 	grep -E '^(synth|route) ' $$log
 endef
 
+# both blocks, the engine at full size
 synth:
 	$(call orfs_run,synth,$(SYN_CONFIG),synth)
+	+@$(MAKE) --no-print-directory synth-aj
 
 # the anti-jam front end, from its own file list
 synth-aj:
 	$(call orfs_run,synth-aj,$(AJ_SYN_CONFIG),synth,,aj)
 
 # one unit at a time, because a layout run takes most of the memory
-PNR_UNITS ?= cph_code cph_fe cph_acq cph_corr cph_loop cph_meas cph_host
+PNR_UNITS ?= cph_code cph_fe cph_acq cph_corr cph_loop cph_meas cph_host \
+  cph_aj_in cph_aj_blank cph_aj_notch cph_aj_quant cph_aj_regs
 
 pnr:
 	+@status=0; for unit in $(PNR_UNITS); do \
@@ -327,28 +330,32 @@ pnr:
 	$(MAKE) --no-print-directory sta-top || status=1; exit $$status
 
 pnr-%:
-	$(call orfs_run,pnr-$*,$(PNR_CONFIG),finish,CPH_PNR_UNIT=$*)
+	$(call orfs_run,pnr-$*,$(PNR_CONFIG),finish,CPH_PNR_UNIT=$*,$(if $(filter cph_aj_%,$*),aj))
 
-# The unit layouts joined under the top's own logic (synthesized with the units as black boxes) and
-# timed at each corner. STA_TOP_STAGE=synth joins the synthesized units instead, with ideal clocks.
+# The unit layouts of each block joined under its top's own logic (synthesized with the units as
+# black boxes) and timed at each corner. STA_TOP_STAGE=synth joins the synthesized units instead,
+# with ideal clocks.
 STA_TOP_STAGE ?= route
 STA_TOP_CORNERS ?= WC BC
+STA_TOPS ?= cph_top cph_aj_top
 
 sta-top:
 	@test -d $(FLOW_HOME) || { echo "sta-top: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
 	@mkdir -p $(ROOT)/build/syn
-	@echo "sta-top: joining the $(STA_TOP_STAGE) results of the units, log build/syn/sta-top.log"
-	+@log=$(ROOT)/build/syn/sta-top.log; status=0; \
-	if $(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) CPH_PNR_GLUE=1 do-yosys-canonicalize do-yosys > $$log 2>&1; then \
-	  for corner in $(STA_TOP_CORNERS); do \
-	    CPH_STA_CORNER=$$corner CPH_STA_STAGE=$(STA_TOP_STAGE) $(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) CPH_PNR_GLUE=1 \
-	      OPENROAD_EXE=$$(command -v sta) run RUN_SCRIPT=$(ROOT)/syn/sta_top.tcl \
-	      RUN_LOG_NAME_STEM=sta_top_$$corner >> $$log 2>&1 || status=1; \
-	  done; \
-	else \
-	  tail -40 $$log; status=1; \
-	fi; \
-	grep -E '^sta-top[: ]' $$log || true; \
+	+@status=0; for top in $(STA_TOPS); do \
+	  log=$(ROOT)/build/syn/sta-$$top.log; \
+	  echo "sta-top: joining the $(STA_TOP_STAGE) results of the units of $$top, log build/syn/sta-$$top.log"; \
+	  if $(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) CPH_PNR_GLUE=$$top do-yosys-canonicalize do-yosys > $$log 2>&1; then \
+	    for corner in $(STA_TOP_CORNERS); do \
+	      CPH_STA_CORNER=$$corner CPH_STA_STAGE=$(STA_TOP_STAGE) $(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) \
+	        CPH_PNR_GLUE=$$top OPENROAD_EXE=$$(command -v sta) run RUN_SCRIPT=$(ROOT)/syn/sta_top.tcl \
+	        RUN_LOG_NAME_STEM=sta_top_$$corner >> $$log 2>&1 || status=1; \
+	    done; \
+	  else \
+	    tail -40 $$log; status=1; \
+	  fi; \
+	  grep -E '^sta-top[: ]' $$log || true; \
+	done; \
 	if [ $$status != 0 ]; then echo "sta-top: FAILED"; exit 1; fi
 
 # the whole block at reduced size, synthesized only, for the gate-level run

@@ -38,8 +38,4 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
-
-# Routed parasitics add up to about 15 ps to the hold slack that repair saw at global route
-# (macro write data at the fast corner), so hold is repaired with a margin.
-export HOLD_SLACK_MARGIN ?= 30
 export PLACE_DENSITY ?= 0.60

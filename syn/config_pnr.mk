@@ -1,7 +1,7 @@
-# The whole block does not fit one layout run even at one engine and 32
-# acquisition correlators (about 249,000 cells), so the layout takes units of
-# the default file list one at a time, each from this config and the block's
-# SDC. CPH_PNR_UNIT names the unit and CPH_PNR_PARAMS_<unit> its parameters.
+# Neither block fits one layout run (the engine is about 249,000 cells even at one
+# engine and 32 acquisition correlators, the anti-jam block 137,000), so the layout
+# takes their units one at a time, each from this config and the SDC. CPH_PNR_UNIT
+# names the unit and CPH_PNR_PARAMS_<unit> its parameters.
 CPH_PNR_UNIT ?= cph_code
 # every unit takes the parameters of its instance in a top of one engine and eight
 # acquisition correlators, so that make sta-top can join the unit layouts
@@ -27,7 +27,16 @@ CPH_PNR_HALO_cph_corr = 4.5 4.5
 # route against the block's 30 ps margin, so the acquisition unit repairs hold with a larger one.
 CPH_PNR_HOLD_MARGIN_cph_acq = 50
 
+# the anti-jam units and their top come from the anti-jam file list
+ifneq ($(filter cph_aj_%,$(CPH_PNR_UNIT) $(CPH_PNR_GLUE)),)
+include $(dir $(DESIGN_CONFIG))config_aj.mk
+else
 include $(dir $(DESIGN_CONFIG))config.mk
+endif
+
+# Routed parasitics add up to about 15 ps to the hold slack that repair saw at global route
+# (macro write data at the fast corner), so hold is repaired with a margin.
+export HOLD_SLACK_MARGIN ?= 30
 
 export DESIGN_NAME = $(CPH_PNR_UNIT)
 export DESIGN_NICKNAME = pnr_$(CPH_PNR_UNIT)
@@ -43,10 +52,16 @@ ifneq ($(CPH_PNR_HALO_$(CPH_PNR_UNIT)),)
 export MACRO_PLACE_HALO = $(CPH_PNR_HALO_$(CPH_PNR_UNIT))
 endif
 
-# the top's own logic at the parameters of the unit layouts, units as black boxes (make sta-top)
-ifeq ($(CPH_PNR_GLUE),1)
+# a top's own logic at the parameters of the unit layouts, units as black boxes (make sta-top)
+ifeq ($(CPH_PNR_GLUE),cph_top)
 export DESIGN_NAME = cph_top
 export DESIGN_NICKNAME = pnr_cph_top_glue
 export VERILOG_TOP_PARAMS = $(CPH_PNR_PARAMS_cph_corr) $(CPH_PNR_PARAMS_cph_acq)
 export SYNTH_BLACKBOXES = cph_fe cph_corr cph_loop cph_meas cph_acq cph_host
+endif
+ifeq ($(CPH_PNR_GLUE),cph_aj_top)
+export DESIGN_NAME = cph_aj_top
+export DESIGN_NICKNAME = pnr_cph_aj_top_glue
+export VERILOG_TOP_PARAMS =
+export SYNTH_BLACKBOXES = cph_aj_in cph_aj_blank cph_aj_notch cph_aj_quant cph_aj_regs
 endif

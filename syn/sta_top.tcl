@@ -1,5 +1,5 @@
 proc fail { message } {
-  puts "sta-top: $message"
+  puts "sta-top $::env(DESIGN_NAME): $message"
   exit 1
 }
 
@@ -18,6 +18,7 @@ proc checked { pattern args } {
 }
 
 set corner $::env(CPH_STA_CORNER)
+set top $::env(DESIGN_NAME)
 set stage $::env(CPH_STA_STAGE)
 set units $::env(SYNTH_BLACKBOXES)
 set results [file dirname [file dirname $::env(RESULTS_DIR)]]
@@ -64,7 +65,7 @@ read_verilog $::env(RESULTS_DIR)/cph_top_glue.v
 # a missing module or a port that does not match its connection means a unit laid out at
 # other parameters
 checked {module \S+ not found|instance \S+\s+port \S+ size \d+ does not match net size \d+} \
-  link_design cph_top
+  link_design $top
 
 # unit instances
 set instances [dict create]
@@ -121,7 +122,7 @@ if { $stage == "route" } {
   }
   set latest [tcl::mathfunc::max {*}[dict values $insertion]]
   dict for {owner delay} $insertion {
-    puts [format "sta-top %s: clock insertion of %s %.1f ps" $corner $owner $delay]
+    puts [format "sta-top %s %s: clock insertion of %s %.1f ps" $top $corner $owner $delay]
   }
 
   # balancing delays on the clock wires into the units
@@ -164,11 +165,11 @@ foreach check {max min} {
   report_checks -path_delay $check -through $crossings -to $registers
   lappend figures [format %.1f $wns] $across
 }
-puts [format "sta-top %s: setup WNS %s ps (across units %s ps), hold WNS %s ps (across units %s ps)" \
-  $corner {*}$figures]
+puts [format "sta-top %s %s: setup WNS %s ps (across units %s ps), hold WNS %s ps (across units %s ps)" \
+  $top $corner {*}$figures]
 
 if { !$pass } {
-  puts "sta-top $corner: FAILED"
+  puts "sta-top $top $corner: FAILED"
   exit 1
 }
-puts "sta-top $corner: passed"
+puts "sta-top $top $corner: passed"
