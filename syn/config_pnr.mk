@@ -34,6 +34,16 @@ else
 include $(dir $(DESIGN_CONFIG))config.mk
 endif
 
+# The inputs that each unit takes from its block's own ports, whose hold is repaired with a
+# further margin (constraint.sdc).
+CPH_PNR_PORT_INPUTS_cph_fe = sample_strobe_i sample_l1_i sample_l2_i sample_l5_i
+CPH_PNR_PORT_INPUTS_cph_host = paddr_i psel_i penable_i pwrite_i pwdata_i pstrb_i pprot_i \
+  awready_i wready_i bid_i bresp_i bvalid_i
+CPH_PNR_PORT_INPUTS_cph_aj_in = adc_strobe_i adc_i
+CPH_PNR_PORT_INPUTS_cph_aj_regs = paddr_i psel_i penable_i pwrite_i pwdata_i pstrb_i pprot_i
+export CPH_PORT_INPUTS = $(CPH_PNR_PORT_INPUTS_$(CPH_PNR_UNIT))
+export CPH_PORT_HOLD_MARGIN = 120
+
 # Routed parasitics add up to about 15 ps to the hold slack that repair saw at global route
 # (macro write data at the fast corner), so hold is repaired with a margin.
 export HOLD_SLACK_MARGIN ?= 30
@@ -53,6 +63,9 @@ export MACRO_PLACE_HALO = $(CPH_PNR_HALO_$(CPH_PNR_UNIT))
 endif
 
 # a top's own logic at the parameters of the unit layouts, units as black boxes (make sta-top)
+ifneq ($(CPH_PNR_GLUE),)
+export CPH_PORT_INPUTS =
+endif
 ifeq ($(CPH_PNR_GLUE),cph_top)
 export DESIGN_NAME = cph_top
 export DESIGN_NICKNAME = pnr_cph_top_glue

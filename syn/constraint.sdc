@@ -22,6 +22,25 @@ foreach port [all_inputs -no_clocks] {
 }
 set_input_delay -max $io_max -clock $clk_name -reference_pin $reference $inputs
 set_input_delay -min $io_min -clock $clk_name -reference_pin $reference $inputs
+
+# Inputs that the block takes from its own ports are timed at the top from the top's reference
+# register, which the balanced tree places up to about 100 ps ahead of the capturing unit's
+# registers at the slow corner. A unit laid out alone therefore repairs the hold of those inputs
+# against a minimum delay that is earlier by CPH_PORT_HOLD_MARGIN (config_pnr.mk names them).
+if { [info exists ::env(CPH_PORT_INPUTS)] && [llength $::env(CPH_PORT_INPUTS)] > 0 } {
+  set port_inputs {}
+  foreach port $inputs {
+    regsub {\[\d+\]$} [get_name $port] {} base
+    if { $base in $::env(CPH_PORT_INPUTS) } {
+      lappend port_inputs $port
+    }
+  }
+  if { [llength $port_inputs] == 0 } {
+    error "none of the port inputs $::env(CPH_PORT_INPUTS) found"
+  }
+  set_input_delay -min [expr {$io_min - $::env(CPH_PORT_HOLD_MARGIN)}] -clock $clk_name \
+    -reference_pin $reference $port_inputs
+}
 set_output_delay -max $io_max -clock $clk_name -reference_pin $reference [all_outputs]
 set_output_delay -min [expr {-$io_min}] -clock $clk_name -reference_pin $reference [all_outputs]
 
