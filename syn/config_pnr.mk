@@ -1,4 +1,4 @@
-# Neither block fits one layout run (the engine is about 249,000 cells even at one
+# Neither block fits one layout run (the engine is about 165,000 cells even at one
 # engine and 32 acquisition correlators, the anti-jam block 137,000), so the layout
 # takes their units one at a time, each from this config and the SDC. CPH_PNR_UNIT
 # names the unit and CPH_PNR_PARAMS_<unit> its parameters.

@@ -29,14 +29,18 @@ set_input_delay -min $io_min -clock $clk_name -reference_pin $reference $inputs
 # against a minimum delay that is earlier by CPH_PORT_HOLD_MARGIN (config_pnr.mk names them).
 if { [info exists ::env(CPH_PORT_INPUTS)] && [llength $::env(CPH_PORT_INPUTS)] > 0 } {
   set port_inputs {}
-  foreach port $inputs {
-    regsub {\[\d+\]$} [get_name $port] {} base
-    if { $base in $::env(CPH_PORT_INPUTS) } {
-      lappend port_inputs $port
+  foreach name $::env(CPH_PORT_INPUTS) {
+    set found 0
+    foreach port $inputs {
+      regsub {\[\d+\]$} [get_name $port] {} base
+      if { $base == $name } {
+        lappend port_inputs $port
+        set found 1
+      }
     }
-  }
-  if { [llength $port_inputs] == 0 } {
-    error "none of the port inputs $::env(CPH_PORT_INPUTS) found"
+    if { !$found } {
+      error "port input $name not found"
+    }
   }
   set_input_delay -min [expr {$io_min - $::env(CPH_PORT_HOLD_MARGIN)}] -clock $clk_name \
     -reference_pin $reference $port_inputs
