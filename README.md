@@ -78,10 +78,10 @@ with no glue, and it reuses only the engine's common wrappers.
 | `make formal` | SymbiYosys proofs of chip continuity (`formal/code`), update hold-off (`formal/corr`) and the record path (`formal/ring`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each on a copy of `rtl/` |
 | `make coverage` | the test runs of `make test`, then line, branch and cover-point coverage merged from their databases |
-| `make synth` | full-size synthesis and timing on ASAP7 at 360 MHz, with cells and area per unit (not in CI) |
+| `make synth` | full-size synthesis and timing of the engine on ASAP7 at 360 MHz, with cells and area per unit, then `make synth-aj` (not in CI) |
 | `make synth-aj` | synthesis and timing of the anti-jam block from `syn/config_aj.mk` (not in CI) |
-| `make pnr` | layout of `cph_code`, `cph_fe`, `cph_acq` (eight correlators), `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` (one engine), one unit at a time, through the OpenROAD flow, then `make sta-top` (not in CI) |
-| `make sta-top` | the routed netlists and parasitics of the seven unit layouts joined under the top's own logic and timed at both corners (not in CI) |
+| `make pnr` | layout of the engine's `cph_code`, `cph_fe`, `cph_acq` (eight correlators), `cph_corr`, `cph_loop`, `cph_meas` and `cph_host` (one engine) and of the anti-jam block's `cph_aj_in`, `cph_aj_blank`, `cph_aj_notch`, `cph_aj_quant` and `cph_aj_regs`, one unit at a time, through the OpenROAD flow, then `make sta-top` (not in CI) |
+| `make sta-top` | the routed netlists and parasitics of each block's unit layouts joined under its top's own logic and timed at both corners (not in CI) |
 | `make gate` | the flow's netlist of the whole block at one engine and 32 correlators (`make synth-reduced`) in Icarus: a C/A channel to dump records, and the control outputs known after reset from X (not in CI) |
 | `make gate-rtl` | the same C/A dump test on the RTL of the reduced build in Icarus, with flops without reset and every unwritten RAM word unknown (not in CI) |
 
@@ -113,11 +113,12 @@ the acquisition engine, the anti-jam front end and its test plan, the test plan 
 
 ## Release
 
-Release 1.0 is not claimed yet. The block has every feature of the specification. A release needs a
-passing layout of every unit from one config and SDC, a pass of `make sta-top` on those layouts,
-which times the paths between the units, and a gate-level pass of the reduced netlist. On this
-revision every unit has a passing layout, the gate-level run passes and the full-size synthesis
-ran, but `make sta-top` fails hold at WC by 3.3 ps on a top-level input port (see known issues).
+Release 1.0 is not claimed yet, because the two loop faults in the known issues are open. The block
+has every feature of the specification. A release needs a passing layout of every unit from one
+config and SDC, a pass of `make sta-top` on those layouts, which times the paths between the units,
+and a gate-level pass of the reduced netlist. On this revision every unit of the engine and of the
+anti-jam block has a passing layout, `make sta-top` passes on both blocks, the gate-level run passes
+and the full-size synthesis of both blocks ran.
 
 ## Measured results
 
@@ -135,13 +136,13 @@ ran, but `make sta-top` fails hold at WC by 3.3 ps on a top-level input port (se
 | proofs | chip continuity, update hold-off, record path | all unbounded by k-induction (depths 4, 12 and 4), the record-path progress bound at depth 31 | `make formal` |
 | synthesis, default build | 360 MHz at the slow corner | 413,080 cells, 90,163 µm², 81,785 timing endpoints of which 24,118 are input pins of the 233 macros; worst setup slack -337.1 ps at WC on the unbuffered fanout of a command flop of the host into the write data of a mailbox macro of engine 3, +797.9 ps after `repair_design` (+1,124.7 ps at macro pins), and +817.5 ps at BC, before placement | `make synth` |
 | layout, `cph_code` | every net routed, no DRC violation, no negative slack at WC and BC | 9,339 cells, 0 unrouted nets, 0 DRC violations, setup slack +819.8 ps (WC) and +1,396.8 ps (BC), hold slack +47.4 ps (WC) and +22.8 ps (BC) | `make pnr` (`pnr-cph_code`) |
-| layout, `cph_fe` | same | 44,399 cells, 0 unrouted nets, 0 DRC violations, setup slack +585.2 ps (WC) and +716.0 ps (BC), hold slack +59.4 ps (WC) and +17.6 ps (BC); detailed routing took 62 minutes at eight threads beside other runs and peaked at 15.8 GB | `make pnr` (`pnr-cph_fe`) |
-| layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`); detailed routing took 27 minutes at eight threads beside other runs and peaked at 12.3 GB | `make pnr` (`pnr-cph_acq`) |
+| layout, `cph_fe` | same | 44,569 cells, 0 unrouted nets, 0 DRC violations, setup slack +585.3 ps (WC) and +716.0 ps (BC), hold slack +58.7 ps (WC) and +19.2 ps (BC), port inputs against the tighter bound; detailed routing took 43 minutes at eight threads and peaked at 16.0 GB | `make pnr` (`pnr-cph_fe`) |
+| layout, `cph_acq` with eight correlators and its two snapshot macros | same | 26,534 cells, 0 unrouted nets, 0 DRC violations, setup slack +1,120.0 ps (WC) and +1,521.8 ps (BC), hold slack +20.8 ps (WC) and +0.4 ps (BC), with hold repaired at a margin of 50 ps (`CPH_PNR_HOLD_MARGIN_cph_acq`); detailed routing took 26 minutes at eight threads beside the CI run and peaked at 12.5 GB | `make pnr` (`pnr-cph_acq`) |
 | layout, `cph_meas` at one engine | same | 14,963 cells, 0 unrouted nets, 0 DRC violations, setup slack +821.2 ps (WC) and +1,390.2 ps (BC), hold slack +53.9 ps (WC) and +23.7 ps (BC) | `make pnr` (`pnr-cph_meas`) |
-| layout, `cph_host` at one engine | same | 13,255 cells, 0 unrouted nets, 0 DRC violations, setup slack +218.9 ps (WC) and +690.9 ps (BC), hold slack +58.9 ps (WC) and +26.2 ps (BC); detailed routing took 48 minutes at two threads beside other runs and peaked at 4.5 GB | `make pnr` (`pnr-cph_host`) |
-| layout, `cph_loop` at one engine | same | 34,159 cells, 0 unrouted nets, 0 DRC violations, setup slack +543.3 ps (WC) and +858.3 ps (BC), hold slack +46.6 ps (WC) and +30.5 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`); detailed routing took 93 minutes at four threads beside other runs and peaked at 12.6 GB | `make pnr` (`pnr-cph_loop`) |
-| layout, `cph_corr` at one engine | same | 38,332 cells, 0 unrouted nets, 0 DRC violations, setup slack +451.4 ps (WC) and +1,249.2 ps (BC), hold slack +56.9 ps (WC) and +9.2 ps (BC), at 30% utilization with a macro halo of 4.5 um (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`); detailed routing took 58 minutes at eight threads beside other runs and peaked at 18.1 GB | `make pnr` (`pnr-cph_corr`) |
-| joined timing of the unit layouts | no negative setup or hold slack at WC and BC | failed at WC: setup slack +585.9 ps (+647.5 ps across units), hold slack -3.3 ps on the input port `sample_strobe_i` into `cph_fe` (+40.8 ps across units); passed at BC with setup +715.2 ps (+1,352.3 ps across units) and hold +8.3 ps (+41.1 ps across units) | `make sta-top` |
+| layout, `cph_host` at one engine | same | 13,718 cells, 0 unrouted nets, 0 DRC violations, setup slack +223.3 ps (WC) and +691.4 ps (BC), hold slack +60.8 ps (WC) and +25.9 ps (BC), port inputs against the tighter bound; detailed routing took 31 minutes at three threads beside other runs and peaked at 4.9 GB | `make pnr` (`pnr-cph_host`) |
+| layout, `cph_loop` at one engine | same | 34,159 cells, 0 unrouted nets, 0 DRC violations, setup slack +543.3 ps (WC) and +858.3 ps (BC), hold slack +46.6 ps (WC) and +30.5 ps (BC), with the RAM macros at a halo of 4 um (`CPH_PNR_HALO_cph_loop`); detailed routing took 44 minutes at eight threads beside the CI run and peaked at 13.9 GB | `make pnr` (`pnr-cph_loop`) |
+| layout, `cph_corr` at one engine | same | 38,332 cells, 0 unrouted nets, 0 DRC violations, setup slack +451.4 ps (WC) and +1,249.2 ps (BC), hold slack +56.9 ps (WC) and +9.2 ps (BC), at 30% utilization with a macro halo of 4.5 um (`CPH_PNR_UTIL_cph_corr`, `CPH_PNR_HALO_cph_corr`); detailed routing took 35 minutes at eight threads and peaked at 18.0 GB | `make pnr` (`pnr-cph_corr`) |
+| joined timing of the engine's seven layouts | no negative setup or hold slack at WC and BC | passed: setup slack +559.9 ps (WC) and +715.2 ps (BC), +566.4 ps and +1,223.7 ps across units; hold slack +20.8 ps (WC) and +8.3 ps (BC), +158.6 ps and +41.1 ps across units | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (5,131 s in Icarus beside the layout runs) and the control outputs were known on every cycle after reset from X with traffic (874 s), on the reduced netlist (164,747 cells) synthesized from 1bc104b, whose RTL is this revision's; the RTL form of 1bc104b with unwritten words unknown passes (191 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.4% of lines and 98.8% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
 | planted faults, engine | 30 drawn, 6 placed in the correlator's alignment logic and 1 in the acquisition's search-time count, at most two waived | 34 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; the placed row m68 is killed by `dv/unit/acq` test_abort_and_reset in 70 s inside the CI run; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
@@ -159,13 +160,17 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 | 47 | 0.973 / 0.996 | 0.00302 / 0.00322 | 1.006 / 0.991 | 0.00308 / 0.00322 |
 | 50 | 0.693 / 0.703 | 0.00232 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
 
-The seven layouts and `make sta-top` ran in one build tree from 1bc104b, whose RTL is this
-revision's (the later commits change only documents).
+The twelve layouts and both joins of `make sta-top` ran in one build tree. The eight units that take
+none of a block's input ports were laid out from 66cb5c4 and the four that do from e2718e0. The
+later commits only make the SDC fail on a listed port input that a unit lacks and change documents,
+so every unit has this revision's constraints. The RTL is that of 1bc104b, from which the gate-level
+run below was made. The layouts of `cph_code`, `cph_meas`, `cph_corr`, `cph_loop` and `cph_acq`
+reproduced the figures of 1bc104b exactly.
 
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.
 
-Cells and area per unit of the full-size default build (`make synth` from 1bc104b, whose RTL is this
+Cells and area per unit of the full-size default build (`make synth` from f33f6e5, whose RTL is this
 revision's, the units kept as hierarchy, `cph_code` counted apart from the rest of `cph_corr`).
 Before the slot state, sums, mailbox, snapshot banks and loop configuration moved into register files
 the same build was 818,578 cells and 126,467 µm².
@@ -182,20 +187,29 @@ the same build was 818,578 cells and 126,467 µm².
 | top-level glue | 73 | 6 |
 | total | 413,080 | 90,163 |
 
-The layout takes units one at a time because the whole block does not fit one layout run: even at
-one engine and 32 correlators it is 164,747 cells (`make synth-reduced`). `make pnr` lays out every unit
-from `syn/config_pnr.mk` and the block's SDC at 360 MHz (2,777 ps), each at the parameters of its
-instance in a top of one engine and eight acquisition correlators. Every port but `time_mark_i` has
-input and output delays of 30% of the period (maximum) and 2% (minimum), counted from the clock at
-one of the unit's own registers. `time_mark_i` has a maximum delay of 30% and a minimum of 2% of the
-period to the first flop of its synchronizer. The 30% budgets of two units overlap on a path between
-them, so the unit layouts alone do not show that the block closes. `make sta-top` therefore joins
-the routed netlists and parasitics of the units under the top's own logic (synthesized with the
-units as black boxes) and times the joined netlist at both corners. It assumes a top-level clock
-tree that balances the units, modelled as a delay on each unit's clock input equal to the largest
-unit insertion delay less its own, and the wires between the units carry no parasitics. At the top
-`rst_ni` has a false path, because it only reaches the flops of the reset synchronizer, which
-resolve its release, and the top's own logic is synthesized but never placed or hold-repaired.
+The layout takes units one at a time because neither block fits one layout run: even at one engine
+and 32 correlators the engine is 164,747 cells (`make synth-reduced`), and the anti-jam block is
+136,733 cells (`make synth-aj`). `make pnr` lays out every unit of both blocks from
+`syn/config_pnr.mk` and the SDC at 360 MHz (2,777 ps), the engine's units each at the parameters of
+its instance in a top of one engine and eight acquisition correlators, the anti-jam units at full
+size. Every port but `time_mark_i` has input and output delays of 30% of the period (maximum) and 2%
+(minimum), counted from the clock at one of the unit's own registers. `time_mark_i` has a maximum
+delay of 30% and a minimum of 2% of the period to the first flop of its synchronizer. The 30% budgets
+of two units overlap on a path between them, so the unit layouts alone do not show that a block
+closes. `make sta-top` therefore joins the routed netlists and parasitics of each block's units under
+its top's own logic (synthesized with the units as black boxes) and times the joined netlist at both
+corners. It assumes a top-level clock tree that balances the units, modelled as a delay on each
+unit's clock input equal to the largest unit insertion delay less its own, and the wires between the
+units carry no parasitics. At the top `rst_ni` has a false path, because it only reaches the flops of
+the reset synchronizer, which resolve its release, and the top's own logic is synthesized but never
+placed or hold-repaired.
+
+At the top the block's input ports are timed from the top's reference register, which the balanced
+tree can place about 100 ps ahead of the registers of the unit that takes the port. The units that
+take the block's input ports (`cph_fe`, `cph_host`, `cph_aj_in` and `cph_aj_regs`) therefore repair
+the hold of those inputs against a minimum input delay 120 ps earlier than 2% of the period
+(`CPH_PORT_HOLD_MARGIN`), so the hold figures of their layouts are against that tighter bound. The
+top keeps the 2% bound.
 
 ## Anti-jam front end: measured results
 
@@ -225,6 +239,12 @@ no-interference cases use the reset values.
 | notch shift, 1-chip spacing | within 10% or 1 ns of the prediction | engine: 88.5 ns against 64.5 ns (C/A, 0.5 MHz) and -2.22 ns against 0.40 ns (C/A, 2 MHz) (missed, cause in known issues); model: 91.0 ns against 64.5 ns (C/A, 0.5 MHz, missed), -0.52 ns against 0.40 ns (C/A, 2 MHz) and -2.76 ns against -2.20 ns (L5, 1 MHz) | RTL with the engine, model | `make test`, `dv/aj/system` test_notch_shift_500khz, test_notch_shift_2000khz, `dv/aj/targets` test_notch_shift_model |
 | tracking through a CW at J/N 40 dB on L1 | lock held, reported C/N0 against the interference-free channel | lock held on every TIC outside the switch-on, 0.36 dB (0.5 MHz) and -0.13 dB (2 MHz) | RTL with the engine | `make test`, `dv/aj/system` test_track_through_cw |
 | synthesis of the anti-jam block | 360 MHz at the slow corner | 136,733 cells, 18,331 µm² (notch 61,146, blank 34,149, regs 15,483, quant 14,979, in 10,971), worst setup slack +42.0 ps at WC before `repair_design` (an APB input through an unbuffered fanout into the read data register) and +927.7 ps after, +1,424.5 ps at BC, before placement | RTL | `make synth-aj` |
+| layout, `cph_aj_in` | every net routed, no DRC violation, no negative slack at WC and BC | 13,191 cells, 0 unrouted nets, 0 DRC violations, setup slack +411.3 ps (WC) and +1,246.1 ps (BC), hold slack +56.8 ps (WC) and +27.6 ps (BC), port inputs against the tighter bound | RTL | `make pnr` (`pnr-cph_aj_in`) |
+| layout, `cph_aj_blank` | same | 35,931 cells, 0 unrouted nets, 0 DRC violations, setup slack +150.6 ps (WC) and +1,117.3 ps (BC), hold slack +49.0 ps (WC) and +20.4 ps (BC); detailed routing took 25 minutes at eight threads and peaked at 12.2 GB | RTL | `make pnr` (`pnr-cph_aj_blank`) |
+| layout, `cph_aj_notch` | same | 65,616 cells, 0 unrouted nets, 0 DRC violations, setup slack +732.4 ps (WC) and +1,571.6 ps (BC), hold slack +52.3 ps (WC) and +21.5 ps (BC); detailed routing took 43 minutes at eight threads and peaked at 20.2 GB | RTL | `make pnr` (`pnr-cph_aj_notch`) |
+| layout, `cph_aj_quant` | same | 15,923 cells, 0 unrouted nets, 0 DRC violations, setup slack +272.1 ps (WC) and +1,182.1 ps (BC), hold slack +50.7 ps (WC) and +26.0 ps (BC) | RTL | `make pnr` (`pnr-cph_aj_quant`) |
+| layout, `cph_aj_regs` | same | 21,663 cells, 0 unrouted nets, 0 DRC violations, setup slack +747.5 ps (WC) and +1,014.4 ps (BC), hold slack +65.8 ps (WC) and +23.5 ps (BC), port inputs against the tighter bound | RTL | `make pnr` (`pnr-cph_aj_regs`) |
+| joined timing of the five layouts | no negative setup or hold slack at WC and BC | passed: setup slack +429.9 ps (WC) and +1,357.6 ps (BC), +781.5 ps and +1,826.3 ps across units; hold slack +61.7 ps (WC) and +27.1 ps (BC), +157.6 ps and +74.9 ps across units | RTL | `make sta-top` |
 | RTL against the model | every output sample of every case | 32 cases of 20,000 samples, all bit-exact | RTL | `make test`, `dv/aj/targets` test_rtl_matches_model |
 
 The system test runs `cph_aj_top` into `cph_top` for 200,000 samples (about 200 s of simulation after a
@@ -239,7 +259,6 @@ RTL runs in parallel).
 
 | issue | reason |
 |---|---|
-| `make sta-top` fails hold at WC by 3.3 ps on `sample_strobe_i` into `cph_fe` | the port delays count from the clock at the first register that the timer lists. In the `cph_fe` layout that register is one of its own, and at the top it is another unit's register whose clock arrives 96 ps before that of the `stamp_q` flops of `cph_fe` once the unit trees are balanced, so the minimum input delay of 2% of the period leaves -3.3 ps against +17.6 ps in the unit layout. Every path between units meets setup and hold at both corners. The top's port reference or a larger input hold margin in the `cph_fe` layout has not been tried |
 | The synthesis slack is a figure before placement | it has no wire load and no clock tree; wide enable nets have no buffer tree until placement, so `make synth` prints the slack both raw and after `repair_design` |
 | `dv/unit/loop` test_rounding_bias fails (expected failure) | with the handover FCWs of a STEER the noise-free code error settles at 3.15e-5 chip (1/32 LSB point) and 3.50e-5 chip (1/2 LSB point) against 1e-5; the loops add at most 1.2e-7 chip to a floating-point loop on the same integer sums (test_code_bias_float), which itself rests there because the early and late sums round to equal values over about ±3.9e-5 chip at 50 dB-Hz, so the limit needs finer sums from the correlator |
 | Loops: a dump that is held out after a seed whose post sets 1 or 5 ms can declare phase lock and release the FLL on a channel that is not locked | found by reading the RTL and measured on a probe bench that is not part of the suite. A held dump skips the smoothing but still runs the lock test on the seeded amplitude A and quadrature B, and B is seeded as A / 2, so A > 2B holds exactly when A is odd. A is always even for seeds at 2, 4, 10 and 20 ms. A held dump follows a seed where `ctrl[7:5]` is 5 ms without `ctrl[4]` (the 1 ms dump where the seed post lands) and where the seed post sets 1 ms while a STEER holds the channel at a longer length. On the probe, 17 of 36 C/A channels seeded for 5 ms at 45 dB-Hz locked on the held dump, and with a 15 Hz frequency error the lock held for 117 to 153 dumps with the FLL off. The lock clears only when A falls below B. A held dump never enters a C/N0 block |
