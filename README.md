@@ -102,10 +102,10 @@ folder where the row says `all`), and the rows share the compiled Verilator runt
 a file in `dv/mutants/equiv` is proved equivalent by yosys-abc `dsec` on both sides of the unit from
 any common power-up state.
 
-One `.ci/run` of 63b48de, whose code is this revision's (the later commits change only documents),
-from a fresh clone with an empty HOME took 95 minutes on three cores at low priority beside the
+One `.ci/run` of f33f6e5, whose code is this revision's (the later commits change only documents),
+from a fresh clone with an empty HOME took 103 minutes on four cores at low priority beside the
 layout runs: 382 tests passed with 19 expected failures, every proof passed, and the 67 planted
-fault rows took 927 s.
+fault rows took 553 s.
 
 The RTL file lists are `rtl/cph.f` (default build), `rtl/cph_l1.f` (L2C and L5 left out) and `rtl/cph_aj.f`
 (anti-jam block). The C register headers are `sw/cph_regs.h` and `sw/cph_aj_regs.h`. The documents are in `doc/`: the interface specification, the tracking loops,
@@ -145,7 +145,7 @@ and the full-size synthesis of both blocks ran.
 | joined timing of the engine's seven layouts | no negative setup or hold slack at WC and BC | passed: setup slack +559.9 ps (WC) and +715.2 ps (BC), +566.4 ps and +1,223.7 ps across units; hold slack +20.8 ps (WC) and +8.3 ps (BC), +158.6 ps and +41.1 ps across units | `make sta-top` |
 | gate-level netlist | one top-level test passes, control outputs known after reset from X | the C/A dump test passed (5,131 s in Icarus beside the layout runs) and the control outputs were known on every cycle after reset from X with traffic (874 s), on the reduced netlist (164,747 cells) synthesized from 1bc104b, whose RTL is this revision's; the RTL form of 1bc104b with unwritten words unknown passes (191 s) | `make gate`, `make gate-rtl` |
 | coverage | 90% of lines and branches, every cover point of the test plans | 99.4% of lines and 98.8% of branches over the engine and the anti-jam block, 65 of 65 cover points, from the `make test` runs | `make coverage` |
-| planted faults, engine | 30 drawn, 6 placed in the correlator's alignment logic and 1 in the acquisition's search-time count, at most two waived | 34 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; the placed row m68 is killed by `dv/unit/acq` test_abort_and_reset in 70 s inside the CI run; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
+| planted faults, engine | 30 drawn, 6 placed in the correlator's alignment logic and 1 in the acquisition's search-time count, at most two waived | 34 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; the placed row m68 is killed by `dv/unit/acq` test_abort_and_reset in 74 s inside the CI run; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57) | `make mutants` |
 
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
