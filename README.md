@@ -164,8 +164,8 @@ The twelve layouts and both joins of `make sta-top` ran in one build tree. The e
 none of a block's input ports were laid out from 66cb5c4 and the four that do from e2718e0. The
 later commits only make the SDC fail on a listed port input that a unit lacks and change documents,
 so every unit has this revision's constraints. The RTL is that of 1bc104b, from which the gate-level
-run below was made. The layouts of `cph_code`, `cph_meas`, `cph_corr`, `cph_loop` and `cph_acq`
-reproduced the figures of 1bc104b exactly.
+run in the table above was made. The layouts of `cph_code`, `cph_meas`, `cph_corr`, `cph_loop` and
+`cph_acq` reproduced the figures of 1bc104b exactly.
 
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.

@@ -87,22 +87,23 @@ enable or address the read data. Their contents start as those of the RAM macros
 
 ## Simulator
 
-Icarus builds the netlist (about 250,000 cells) in about 20 s and simulates about 7 cycles per
+Icarus builds the netlist (about 165,000 cells) in about 20 s and simulates about 7 cycles per
 second. Verilator needed more than 20 minutes and 6.5 GB only to translate the netlist, and its C++
 build ran out of memory next to a layout run. It is therefore not used, although it would have run
 the unchanged `top::test_ca_one_channel` (about 795,000 cycles, some 32 hours in Icarus).
 
 ## Results
 
-The checks were run on the netlist of the reduced build that `make synth-reduced` made from the RTL
-of this revision (Yosys 0.69): 162,796 cells with 12,018 flops without reset, 13,238 flops with
-asynchronous reset and 67 macros (57 `fakeregfile_32x46`, eight `fakeram7_128x64`, two
-`fakeram7_2048x39`). Its worst setup slack before placement is +664.2 ps at WC and +817.5 ps at BC.
+The checks ran from 1bc104b, whose RTL is that of this revision. The known and model checks ran on
+the netlist of the reduced build that `make synth-reduced` made from it (Yosys 0.69): 164,747 cells.
+The rtl check ran on its RTL as `make gate-rtl` converts it. The netlist's flop and macro counts,
+its slack before placement and the cycle and record counts of the checks were not recorded.
 
 | check | result | run time |
 |---|---|---|
-| known | passed, 4,441 cycles checked from cycle 11, 8 records written, every listed output 0 or 1 on every cycle | 902 s |
-| model, flops without reset random, macro seed 11 | passed, the dump records of the epochs at samples 1,092 and 2,183 equal to the model and no other dump record | 3,441 s |
-| rtl, RTL of this revision | passed, the same two dump records equal to the model | 165 s |
+| known | passed | 874 s |
+| model | passed | 5,131 s |
+| rtl | passed | 191 s |
 
-The netlist checks ran side by side, next to layout runs and a full-size synthesis.
+Each check passed as its row in the checks table above defines. The model check ran beside layout
+runs.
