@@ -148,6 +148,13 @@ and the full-size synthesis of both blocks ran.
 | planted faults, engine | 30 drawn, 6 placed in the correlator's alignment logic and 1 in the acquisition's search-time count, at most two waived | 34 killed by tests or assertions, 2 proved equivalent (m22, m25), 1 waived (m10), with m30 retired because its line is gone and m61 drawn in its place; the six placed rows (m62 to m67) took 142 s with two jobs, and m62 is stopped by the `epoch_mod_count` assertion; the placed row m68 is killed by `dv/unit/acq` test_abort_and_reset in 74 s inside the CI run; each row runs the one test that its row names, m19 its whole folder | `make mutants` |
 | planted faults, anti-jam | 30, at most two waived | 24 killed by tests or assertions, 4 proved equivalent (m38, m42, m55, m56), 2 waived (m40, m57) | `make mutants` |
 
+The twelve layouts and both joins of `make sta-top` ran in one build tree. The eight units that take
+none of a block's input ports were laid out from 66cb5c4 and the four that do from e2718e0. The
+later commits only make the SDC fail on a listed port input that a unit lacks and change documents,
+so every unit has this revision's constraints. The RTL is that of 1bc104b, from which the gate-level
+run in the table above was made. The layouts of `cph_code`, `cph_meas`, `cph_corr`, `cph_loop` and
+`cph_acq` reproduced the figures of 1bc104b exactly.
+
 The jitter figures per point at 1 ms, against the thermal-noise expressions cited in `doc/loops.rst`
 (which also gives the figures for the long coherent lengths):
 
@@ -159,13 +166,6 @@ The jitter figures per point at 1 ms, against the thermal-noise expressions cite
 | 44 | 1.354 / 1.414 | 0.00532 / 0.00464 | 1.415 / 1.400 | 0.00448 / 0.00464 |
 | 47 | 0.973 / 0.996 | 0.00302 / 0.00322 | 1.006 / 0.991 | 0.00308 / 0.00322 |
 | 50 | 0.693 / 0.703 | 0.00232 / 0.00226 | 0.708 / 0.702 | 0.00225 / 0.00226 |
-
-The twelve layouts and both joins of `make sta-top` ran in one build tree. The eight units that take
-none of a block's input ports were laid out from 66cb5c4 and the four that do from e2718e0. The
-later commits only make the SDC fail on a listed port input that a unit lacks and change documents,
-so every unit has this revision's constraints. The RTL is that of 1bc104b, from which the gate-level
-run in the table above was made. The layouts of `cph_code`, `cph_meas`, `cph_corr`, `cph_loop` and
-`cph_acq` reproduced the figures of 1bc104b exactly.
 
 Each cell is measured / theory, over 36 channels with independent noise and 2,000 dumps per channel,
 with the DLL integrator at its default shift of 10.

@@ -2,7 +2,7 @@
 
 `make gate` simulates the synthesized netlist of the reduced build (`NumEngines` 1, `AcqCorrelators`
 32, every feature in) with the ASAP7 RVT cell models of the platform and the macro models in this
-folder. It is not part of `make test` or CI, because a run takes about an hour.
+folder. It is not part of `make test` or CI, because a run takes more than an hour and a half.
 
 ## Netlist
 
@@ -87,10 +87,11 @@ enable or address the read data. Their contents start as those of the RAM macros
 
 ## Simulator
 
-Icarus builds the netlist (about 165,000 cells) in about 20 s and simulates about 7 cycles per
-second. Verilator needed more than 20 minutes and 6.5 GB only to translate the netlist, and its C++
-build ran out of memory next to a layout run. It is therefore not used, although it would have run
-the unchanged `top::test_ca_one_channel` (about 795,000 cycles, some 32 hours in Icarus).
+Icarus simulates the netlist (about 165,000 cells) at about 4 cycles per second beside layout runs,
+from the model check's run time in the results below. Verilator needed more than 20 minutes and
+6.5 GB only to translate an earlier netlist of the block, and its C++ build ran out of memory next
+to a layout run. It is therefore not used, although it would have run the unchanged
+`top::test_ca_one_channel`, about 795,000 cycles and some 40 times the model check.
 
 ## Results
 
