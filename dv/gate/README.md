@@ -88,10 +88,10 @@ enable or address the read data. Their contents start as those of the RAM macros
 ## Simulator
 
 Icarus simulates the netlist (about 165,000 cells) at about 4 cycles per second, from the model
-check's run time in the results below. Verilator needed more than 20 minutes and
-6.5 GB only to translate an earlier netlist of the block, and its C++ build ran out of memory next
-to a layout run. It is therefore not used, although it would have run the unchanged
-`top::test_ca_one_channel`, about 795,000 cycles and some 40 times the model check.
+check's run time in the results below. Verilator needed more than 20 minutes and 6.5 GB only to
+translate an earlier netlist of the block, and its C++ build ran out of memory next to a layout
+run. It is therefore not used, although it would have run the unchanged `top::test_ca_one_channel`,
+about 795,000 cycles and some 40 times the model check.
 
 ## Results
 
